@@ -331,7 +331,7 @@ Data RAM and stack
 Flags
   C and AC. ADD and ADDC set C (carry out of bit 7) and AC (carry out of bit 3). RLC and RRC
   rotate through C. CLR C, CPL C. DA A (below). No other instruction changes C or AC; INC A
-  and DEC A change no flag. Both reset to 0.
+  and DEC A change no flag. Both reset to 0, and A to 00H (RESET and core hold).
 
 DA A ([MCS48], DA A)
   Step 1: if A[3:0] > 9 or AC = 1, A = A + 06H; a carry out of bit 7 here sets C.
@@ -374,8 +374,10 @@ T0/T1 conditioning
   which the synchronized T1 shows that level for the L-th consecutive sample; a shorter run
   leaves it unchanged (a pulse of L-1 samples is ignored, one of L passes). A level that
   stays therefore reaches the filtered T1 max(L,1) xtal_clk edges after it appears on the
-  synchronized T1 (SYNC_STAGES + max(L,1) edges after the pin). The fall strobe is high in
-  the first clock in which the filtered T1 is 0; the counter's edge detector works on it.
+  synchronized T1 (SYNC_STAGES + max(L,1) edges after the pin). A new length counts the run
+  already in progress (one already at least as long passes with its next sample). The fall
+  strobe is high in the first clock in which the filtered T1 is 0; the counter's edge
+  detector works on it.
 
 Ports
   Latches P0, P1, P2 reset to FFH. OUTL Pp,A writes the latch and the pins at S24 of C2 and
@@ -667,10 +669,12 @@ cfg and prog (loader)
 
   Hold sequencer. HOLD and RUN act one after the other in request order, from the hold
   queue (``RSP_DEPTH`` entries of operation and completion-queue slot). The head acts when
-  no prog request taken before it is still in the take register or in the memory unit; a
-  RUN also waits until the core has been held since the last memory error. Once it has
-  acted, its event is awaited (HOLD: held, RUN: running), then its entry in the completion
-  queue is marked complete and the next one may act. HOLD immediately followed by RUN
+  no prog request taken before it is still in the take register or in the memory unit, at
+  the earliest on the edge after it became the head (P + 2 for a request that finds the
+  queue empty); a HOLD sets the hold request and a RUN clears it on that edge. A RUN also
+  waits until the core has been held since the last memory error. Once it has acted, its
+  event is awaited (HOLD: held, RUN: running), then its entry in the completion queue is
+  marked complete and the next one may act. HOLD immediately followed by RUN
   therefore holds the core once, then releases it. Neither blocks later WRITEs and READs.
 
   Memory error. ``mem_error_i``, the core's one-clock pulse on an uncorrectable fetch
@@ -792,7 +796,9 @@ executed in machine cycle k:
 ==============================  ============================================================
 event                           controller action
 ==============================  ============================================================
-reset, core hold                idle: no start, no overrun, CRR = 00H, channel = AN0
+reset, core hold                idle: no start, no overrun, CRR = 00H, channel = AN0; a
+                                core hold acts from the boundary at which it starts (that
+                                boundary ends no window)
 SEL AN (``sel_valid_i``)        channel register set at once; at the next boundary the
                                 running window (if any) is abandoned, with no CRR update
                                 and no overrun, and a new window starts
@@ -927,8 +933,9 @@ an overrun like the others. Neither unit ever waits on the other across a window
 controller only starts into a ready handshake, and a new start always restarts the
 sequencer. So there is exactly one CONV_OVERRUN per missed window and nothing to clear on
 recovery: once conv_clk is back within the bound, the first window whose start goes out
-afterwards updates CRR at its end (at most one more overrun, for the window running during
-the change).
+afterwards updates CRR at its end (at most two more overruns: the window running during the
+change, and the next one if the start handshake is still busy at the boundary that starts
+it).
 
 11. Program memory ECC
 ======================
