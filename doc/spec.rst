@@ -84,10 +84,18 @@ reset release. After the xtal release the core stays held until a cfg RUN.
    ale_o       ________________________________________________________________/‾\___/‾\__
 
 A RESET pulse shorter than a clock period still resets every domain (assertion is
-asynchronous). While a domain is in reset its stream ready and valid outputs are low, so no
+asynchronous). RESET must be high for at least 400 ps at the block's pin, more than the
+library's minimum pulse width for its asynchronously reset flop (DFFASRHQNx1, up to 321 ps
+at the slow corner); a narrower runt may clear some flops and not others and is outside
+this specification. Such a pulse holds xtal_rst_n low from its rise until at least
+2 x SYNC_STAGES + 1 xtal_clk edges after its fall: it clears the three reset synchronizers
+and, through the xtal one, the two released-flag synchronizers, whose flags must cross again
+before the release. While a domain is in reset its stream ready and valid outputs are low, so no
 beat offered during RESET looks accepted. What RESET leaves: control state at reset values, configuration at its
 defaults, every FIFO empty, every program memory word with its old or its new value, data
-RAM not reset (as on the original).
+RAM not reset (as on the original). A data RAM write in flight when RESET asserts (an
+instruction's or an interrupt entry's, decoded at S23 or S24) is stored whole or not at all,
+and no other byte changes (section 13, "Memories").
 
 Core hold
 ---------
@@ -263,10 +271,15 @@ S14       C1     expander instruction: P23:P20 show {code, port} (code: 00 read,
                  10 OR, 11 AND; port P4..P7 as 0..3)
 S19       C1     expander: ``prog_o`` falls (command set up 5 xtal_clk before)
 S20       C2     expander: ``prog_o`` rises
+S23       last   CALL, and E2 of an interrupt entry: the stack's low byte, PC[7:0], is
+                 written to data RAM (in the array from the edge that ends S25)
 S24       last   port pins change (OUTL) and the instruction's event (OUTL or
                  ILLEGAL_OPCODE) is raised; results written (A, C, AC, RAM, T). A pulse
                  raised at S24 (event valid, SEL AN) is high for the one clock S25. A P1
-                 or P2 latch bit that goes from 0 to 1 starts its strong pull-up pulse
+                 or P2 latch bit that goes from 0 to 1 starts its strong pull-up pulse.
+                 The RAM byte (for CALL and an entry, the stack's high byte) is in the
+                 array from the edge that ends S26: it goes through the write stage of
+                 section 13, "Memories"; the next RAM read is at S5 of a later cycle
 S27       last   interrupt decision and hold decision for the next instruction
 S29       C1     expander: P23:P20 show A[3:0] (MOVD Pp,A, ANLD, ORLD) or are released
                  (MOVD A,Pp: value 1, drive enable 0); the command was held 10 xtal_clk
@@ -1019,7 +1032,9 @@ uncorrectable fetched program word              no commit, core held from the ne
                                                 boundary, MEM_UNCORRECTABLE {address},
                                                 sticky mem_error in responses until RUN
 RESET mid-instruction, mid-load, mid-config,    no partial state: configuration default, no
-mid-scrub, mid-readback                         torn memory word, no half-delivered beat
+mid-scrub, mid-readback                         torn memory word, no half-delivered beat; a
+                                                data RAM write in flight stored whole or
+                                                not at all (section 13, "Memories")
 ==============================================  ===========================================
 
 13. Unit interfaces
@@ -1092,6 +1107,39 @@ for write-back), ``status_o`` (``ecc_status_e``). Section 11 gives the code.
 64 x 8 flops, not reset. Write on clk_i when we_i; rdata_o = the word at raddr_i registered
 (one clock of latency; a read of the address written in the same clock returns the old
 word).
+
+``bedrock_ram_write_stage`` (parameters ADDR_W, DATA_W): ``clk_i, rst_ni, we_i, waddr_i,
+wdata_i, we_o, waddr_o, wdata_o``. The core's data RAM write reaches ``bedrock_dataram``
+through it. The core decodes its write (enable, address, data) from registers that RESET
+clears asynchronously; fed straight to a flop array that RESET keeps, a RESET just before
+the write edge would move the enable, address and data inside the flops' setup window, each
+bit at its own time, and could store a byte that was never written or change bits of
+another byte. The stage therefore registers the request twice, and the array takes it from
+the second stage:
+
+=====  ============================================================================
+edge   stage
+=====  ============================================================================
+n      request: ``req_we = we_i and rst_ni``, ``req_addr = waddr_i``, ``req_data =
+       wdata_i``
+n+1    commit: ``we_o = req_we and rst_ni``; ``waddr_o``, ``wdata_o`` = the request's
+n+2    ``bedrock_dataram`` stores ``wdata_o`` at ``waddr_o`` when ``we_o``
+=====  ============================================================================
+
+Address and data registers have no reset; both enables clear synchronously, by rst_ni
+sampled at their edge. None of the array's inputs ever changes except at an xtal_clk edge.
+A request captured at edge n while RESET's clear was still settling is dropped at n+1,
+because rst_ni has been low for a whole period by then (section 2 gives how long it stays
+low); its address and data may be unsettled, but the array's enable is then 0. A request
+captured cleanly is stored whole at n+2 if rst_ni is still high at n+1, and dropped
+otherwise. RESET may assert close to edge n+1, where the commit enable samples rst_ni like a
+synchronizer's first stage: it has a whole period to settle before the array uses it, so
+the chance that it has not is that of a one-flop synchronizer with that much resolution
+time (an MTBF argument, not a certainty; both enable flops carry the synthesis attribute of
+synchronizer flops). So a write in flight at RESET is stored whole or not at all, and no
+other byte changes. In the core the array takes a byte
+decoded at S23 at the edge that ends S25, and one decoded at S24 at the edge that ends S26;
+the next operand read is at S5 of a later machine cycle, so firmware sees no difference.
 
 Core (``rtl/core``)
 -------------------

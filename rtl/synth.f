@@ -7,6 +7,7 @@ rtl/cdc/bedrock_handshake.sv
 rtl/mem/bedrock_ecc_enc.sv
 rtl/mem/bedrock_ecc_dec.sv
 rtl/mem/bedrock_progmem.sv
+rtl/mem/bedrock_ram_write_stage.sv
 rtl/mem/bedrock_dataram.sv
 rtl/core/bedrock_timing_gen.sv
 rtl/core/bedrock_decoder.sv

@@ -75,8 +75,9 @@ module bedrock_core
   //  S19    C1        expander: PROG low
   //  S20    any       T0, T1 sampled; timer tick; C2 of an expander instruction: PROG high
   //  S23    C1        JCC: JUMP <= condition (S20 samples of C1, TF, A, C); JTF clears TF
-  //  S23    exec, E2  CALL and entry: RAM[8+2*SP] <= PC[7:0]
-  //  S24    exec, E2  commit: A, C, AC, PC, SP, one RAM write (CALL and entry: high byte),
+  //  S23    exec, E2  CALL and entry: RAM[8+2*SP] <= PC[7:0] (in the array at S25)
+  //  S24    exec, E2  commit: A, C, AC, PC, SP, one RAM write (CALL and entry: high byte; in
+  //                   the array at S26, through the RESET-safe write stage),
   //                   OUTL latch and pads (a latch bit from 0 to 1 starts its strong
   //                   pull-up), event, SEL AN, timer and interrupt commands
   //  S27    exec      interrupt decision; hold request sampled (also in E2)
@@ -383,14 +384,33 @@ module bedrock_core
   logic                  ram_we;
   logic [RAM_ADDR_W-1:0] ram_waddr;
   logic [    DATA_W-1:0] ram_wdata;
+  logic                  ram_array_we;
+  logic [RAM_ADDR_W-1:0] ram_array_waddr;
+  logic [    DATA_W-1:0] ram_array_wdata;
   logic [RAM_ADDR_W-1:0] ram_raddr;
   logic [    DATA_W-1:0] ram_rdata;
 
-  bedrock_dataram u_dataram (
+  // The write decoded at S23/S24 reaches the array two edges later (S25/S26), from registers
+  // that RESET's asynchronous edge does not move; the next operand read is at S5
+  bedrock_ram_write_stage #(
+      .ADDR_W(RAM_ADDR_W),
+      .DATA_W(DATA_W)
+  ) u_ram_write_stage (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (ram_we),
       .waddr_i(ram_waddr),
       .wdata_i(ram_wdata),
+      .we_o   (ram_array_we),
+      .waddr_o(ram_array_waddr),
+      .wdata_o(ram_array_wdata)
+  );
+
+  bedrock_dataram u_dataram (
+      .clk_i  (clk_i),
+      .we_i   (ram_array_we),
+      .waddr_i(ram_array_waddr),
+      .wdata_i(ram_array_wdata),
       .raddr_i(ram_raddr),
       .rdata_o(ram_rdata)
   );
@@ -607,7 +627,7 @@ module bedrock_core
   end
 
   // -----------------------------------------------------------------------------------------
-  // Data RAM: operand reads in S5..S8 of the exec cycle, writes at S23 and S24
+  // Data RAM: operand reads in S5..S8 of the exec cycle, writes decoded at S23 and S24
   // -----------------------------------------------------------------------------------------
   logic [SP_W-1:0] sp_pop;
   logic [RAM_ADDR_W-1:0] stack_low_push;

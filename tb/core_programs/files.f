@@ -8,6 +8,7 @@ rtl/core/bedrock_t1_filter.sv
 rtl/core/bedrock_port_unit.sv
 rtl/core/bedrock_timing_gen.sv
 rtl/core/bedrock_core.sv
+rtl/mem/bedrock_ram_write_stage.sv
 rtl/mem/bedrock_dataram.sv
 rtl/mem/fakeram7_2048x39_model.sv
 rtl/mem/bedrock_ecc_enc.sv
