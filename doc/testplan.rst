@@ -63,6 +63,9 @@ irq_ctrl           unit   priority, in service, enables in the deciding instruct
 t1_filter          unit   every filter length: pulses of length - 1 and length, restarted runs
 timing_gen         unit   30 states, boundary strobe, ALE only in running cycles
 dataram            unit   64 x 8, read-during-write
+ram_write_stage    unit   data RAM write stage at 6 x 8 into the data RAM, 3 x 13, 1 x 1: RESET in
+                          the time step of, a few ps around and between a request's edges n, n+1,
+                          n+2; back-to-back requests; requests changing at any moment
 progmem            unit   2,048 words, one clock of read latency
 ecc_codec          unit   encoder and decoder against the code, every error of weight 0..3
 sync_bit           unit   synchronizer, short pulses, resets in operation
@@ -74,7 +77,7 @@ conv_ctrl          unit   window table, tags, overrun, SEL AN mid-window
 sar_seq            unit   sample, eight steps MSB first, restart, result stall, four parameter
                           sets
 fv_*               unit   the formal properties as concurrent SVA in simulation (conv_ctrl,
-                          ecc_codec, evt_arbiter, irq_ctrl, loader, timing_gen)
+                          ecc_codec, evt_arbiter, irq_ctrl, loader, ram_write_stage, timing_gen)
 refmodel           model  the reference model against hand-computed results and programs
 core_programs      core   directed programs against the model (``core:<prog>``)
 core_random        core   20 random 256-instruction programs against the model
@@ -88,7 +91,8 @@ top_cover_conv     top    conv_clk far below the bound: busy start handshake, on
 top_evt_overflow   top    port_evt back-pressure: drops, overflow bit, FIFO occupancy model
 top_port_in        top    port_in beats sparse and in bursts against the IN loop
 top_reset          top    RESET mid-instruction, mid-load, mid-config, mid-readback, at a commit,
-                          in the clock of a prog WRITE's or a scrub's memory write
+                          in the clock of a prog WRITE's or a scrub's memory write, in S22..S26
+                          of a data RAM write (``ram_write_loop``)
 top_cover_reset    top    RESET while running (entries, expander, conversion), with a HOLD or a
                           RUN waiting
 top_cover_hold     top    HOLD and RUN at random times against interrupt entries and pull-ups
@@ -104,7 +108,8 @@ Directed programs written for points of this plan: ``entry_after_op`` (each of t
 opcodes as the last instruction before an interrupt entry), ``strt_cnt_edges`` (T1 falls
 around the STRT CNT S24), ``pc_wrap_one_byte`` (a one-byte instruction at 7FFH),
 ``conv_reselect`` (SEL AN in a window's last cycle, the same channel again), ``hold_irq_loop``
-and ``reset_mix`` (firmware of top_cover_hold and top_cover_reset).
+and ``reset_mix`` (firmware of top_cover_hold and top_cover_reset), ``ram_write_loop`` (every
+kind of data RAM write and timer entries, for top_reset).
 
 3. Requirements
 ===============
@@ -299,6 +304,18 @@ SR8    from the first held S0 every pad released, a    top_cover_hold           
 SR9    RUN whose request falls in S29 is taken one     top_run_s29               cover_run_request_in_s29,              covered
        boundary later                                                            cover_run_s29_first_ale,
                                                                                  cover_run_request_in_s28
+SR10   data RAM: its inputs change only at xtal_clk    top_reset,                cover_reset_with_ram_write_at_inputs,  covered
+       edges, also from a RESET rise to the next       ram_write_stage,          cover_reset_near_edge_with_ram_*,
+       edge; after RESET the array differs only in     fv_ram_write_stage,       cover_request_dropped_by_reset
+       the write at its inputs at the rise, stored     make formal
+       whole; the enable stays low until the core
+       runs
+SR11   RESET in S22..S26 of a RAM-writing              top_reset                 cover_reset_with_ram_request_in_*,     covered
+       instruction's or an entry's last cycle: a                                 cover_reset_while_ram_write_decoded,
+       byte decoded at S23 stored only if RESET                                  cover_reset_with_stack_bytes_split
+       comes in S25 or later, one decoded at S24
+       only in S26, each whole; other bytes as the
+       model has them
 =====  ==============================================  ========================  =====================================  ========
 
 4.2 Parameters (section 3)
@@ -576,6 +593,9 @@ bedrock_async_fifo        async_fifo, make formal              \-
 bedrock_handshake         handshake, make formal               \-
 bedrock_progmem,          progmem, ecc_codec, fv_ecc_codec,    \-
 ecc_enc, ecc_dec          dataram
+bedrock_ram_write_stage   ram_write_stage,                     cover_request_dropped_by_reset
+                          fv_ram_write_stage, make formal,
+                          top_reset
 bedrock_timing_gen        timing_gen, fv_timing_gen            \-
 bedrock_decoder, alu      decoder, alu                         \-
 bedrock_timer             timer                                cover_timer_*,

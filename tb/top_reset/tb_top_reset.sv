@@ -1,14 +1,16 @@
-// Top-level RESET in operation: RESET pulses of random width mid-instruction, mid-load,
-// mid-config, mid-readback, around the boundary of a coalesced WRITE burst, racing a single
-// WRITE's commit and in the clock of a prog WRITE's or a scrub's memory write. At every RESET
-// the memory port's address and write data hold until the next xtal_clk edge. Afterwards:
-// default configuration, core held, pins released, every program word its old or its new value
-// with matching check bits, responses before RESET a whole, in-order prefix of the expected
-// ones, and after RESET exactly one per request made after it.
+// Top-level RESET in operation: pulses of random width mid-instruction, -load, -config, -readback,
+// around a WRITE burst's boundary, racing a WRITE's commit, in a prog WRITE's, a scrub's or a data
+// RAM write. The memory port and the data RAM's inputs hold until the next xtal_clk edge; after it
+// configuration default, core held, pins released, words and RAM bytes old or new whole, responses
+// a whole prefix before RESET and one per request after it.
 `include "common/bedrock_tb_paths.svh"
 // The program memory macro's instance, whose port the RESET check watches
 `ifndef BEDROCK_TB_PROGMEM_MACRO
 `define BEDROCK_TB_PROGMEM_MACRO u_dut.u_progmem.u_macro
+`endif
+// The data RAM's instance, whose inputs and array the RESET check watches
+`ifndef BEDROCK_TB_DATARAM
+`define BEDROCK_TB_DATARAM u_dut.u_core.u_dataram
 `endif
 module tb_top_reset;
   import bedrock_pkg::*;
@@ -16,7 +18,7 @@ module tb_top_reset;
 
   typedef bedrock_tb_loader_model::rsp_expect_t rsp_expect_t;
 
-  localparam int unsigned ROUNDS = 192;
+  localparam int unsigned ROUNDS = 216;  // 24 of each scenario
   localparam int unsigned SYNC_STAGES = 2;
   localparam int unsigned CFG_DEPTH = 4;
 
@@ -29,6 +31,7 @@ module tb_top_reset;
     MID_BURST,
     LOAD_WRITE_CUT,
     SCRUB_WRITE_CUT,
+    RAM_WRITE_CUT,
     SCENARIOS
   } scenario_e;
 
@@ -38,6 +41,12 @@ module tb_top_reset;
   // fetches again and again
   localparam int unsigned LOOP_FIRST = 'h001;
   localparam int unsigned LOOP_LAST = 'h016;
+  // Firmware that writes data RAM in almost every instruction, and its reference-model schedule
+  localparam string RAM_LOOP_HEX = "ram_write_loop.hex";
+  localparam int unsigned SCHEDULE_CYCLES = 400;  // machine cycles from RUN the schedule covers
+  localparam int unsigned CUT_STATE_FIRST = 22;  // RESET aimed at S22..S26 of a writing step
+  localparam int unsigned CUT_STATES = 5;
+  localparam int unsigned RUN_WAIT_CLOCKS = 2000;  // for the first machine cycle after RUN
 
   bedrock_tb_env #(
       .SYNC_STAGES(SYNC_STAGES),
@@ -55,6 +64,22 @@ module tb_top_reset;
       .we_i     (env.`BEDROCK_TB_PROGMEM_MACRO.we_in),
       .addr_i   (env.`BEDROCK_TB_PROGMEM_MACRO.addr_in),
       .wdata_i  (env.`BEDROCK_TB_PROGMEM_MACRO.wd_in)
+  );
+
+  // The data RAM's inputs and array around every RESET; what the write stage holds comes from
+  // the timing model of the firmware RAM_WRITE_CUT runs (below)
+  logic ram_decoding = 1'b0;
+  logic ram_requested = 1'b0;
+  top_reset_ram_watch u_ram_watch (
+      .clk_i      (env.xtal_clk),
+      .reset_i    (env.reset),
+      .ale_i      (env.ale),
+      .decoding_i (ram_decoding),
+      .requested_i(ram_requested),
+      .we_i       (env.`BEDROCK_TB_DATARAM.we_i),
+      .waddr_i    (env.`BEDROCK_TB_DATARAM.waddr_i),
+      .wdata_i    (env.`BEDROCK_TB_DATARAM.wdata_i),
+      .mem_i      (env.`BEDROCK_TB_DATARAM.mem_q)
   );
 
   logic [PM_WORD_W-1:0] pm_old[PROG_WORDS];  // stored word before the round
@@ -413,6 +438,306 @@ module tb_top_reset;
     pulse_reset();
   endtask
 
+  // -----------------------------------------------------------------------------------------
+  // Data RAM writes of the running firmware, from the reference model: for every machine cycle
+  // (0 = the first after RUN) that is the last of a writing step, its bytes and the RAM before.
+  // A byte decoded at S23 (CALL and entry: one of their two) is at the RAM's inputs in S25, one
+  // decoded at S24 in S26; each is stored at the edge that ends that state (section 13).
+  // -----------------------------------------------------------------------------------------
+  class ram_write_step;
+    string text;
+    int unsigned count;  // 1, or 2 for CALL and interrupt entry
+    int unsigned addr[2];
+    logic [DATA_W-1:0] data[2];
+    logic [DATA_W-1:0] ram_before[RAM_WORDS];
+    bit known_before[RAM_WORDS];
+  endclass
+
+  ram_write_step ram_schedule[int unsigned];
+  bit ram_schedule_built = 0;
+
+  // The bytes a step writes follow from its opcode (sections 7 and 8) and the state before it;
+  // their values are the model's after it
+  function automatic void build_ram_schedule();
+    bedrock_tb_image image = new();
+    bedrock_ref_pkg::bedrock_ref_model model = new();
+    bedrock_ref_pkg::ref_cycle_in_t inputs = '0;  // T0 high; the firmware reads no input
+    bedrock_ref_pkg::bedrock_ref_step step;
+    ram_write_step item;
+    logic [DATA_W-1:0] ram_before[RAM_WORDS];
+    bit known_before[RAM_WORDS];
+    logic [SP_W-1:0] sp_before;
+    int unsigned cycle = 0;
+    image.load_hex(RAM_LOOP_HEX);
+    foreach (model.rom[i]) model.rom[i] = image.word[i];
+    while (cycle < SCHEDULE_CYCLES) begin
+      ram_before = model.ram;
+      known_before = model.ram_known;
+      sp_before = model.sp;
+      step = model.step(inputs, inputs);
+      env.check(model.errors == 0 && !step.illegal, $sformatf(
+                "%s at %03h: %s", RAM_LOOP_HEX, step.pc, model.error_text));
+      item = new();
+      item.text = $sformatf("%s at %03h", step.text, step.pc);
+      item.count = 0;
+      if (step.is_entry || step.opcode[4:0] == 5'b10100) begin
+        item.count   = 2;
+        item.addr[0] = STACK_BASE + 2 * int'(sp_before);
+        item.addr[1] = STACK_BASE + 2 * int'(sp_before) + 1;
+      end else begin
+        casez (step.opcode)
+          // MOV Rr,A; MOV Rr,#data; XCH A,Rr; INC Rr; DJNZ Rr,addr
+          8'b1010_1???, 8'b1011_1???, 8'b0010_1???, 8'b0001_1???, 8'b1110_1???: begin
+            item.count   = 1;
+            item.addr[0] = int'(step.opcode[2:0]);
+          end
+          // MOV @Ri,A; MOV @Ri,#data; XCH A,@Ri; XCHD A,@Ri; INC @Ri
+          8'b1010_000?, 8'b1011_000?, 8'b0010_000?, 8'b0011_000?, 8'b0001_000?: begin
+            item.count   = 1;
+            item.addr[0] = int'(ram_before[step.opcode[0]][RAM_ADDR_W-1:0]);
+          end
+          default: ;
+        endcase
+      end
+      cycle += step.cycles;
+      if (item.count > 0) begin
+        for (int index = 0; index < item.count; index++)
+        item.data[index] = model.ram[item.addr[index]];
+        item.ram_before = ram_before;
+        item.known_before = known_before;
+        ram_schedule[cycle-1] = item;
+      end
+    end
+    ram_schedule_built = 1;
+  endfunction
+
+  // The run in real time: machine cycle 0 begins at the first ALE after RUN, so the state after
+  // edge x is (x - run_first_edge) mod 30; followed from there until the RESET
+  bit ram_run_armed = 0;
+  bit ram_run_active = 0;
+  longint unsigned run_first_edge = 0;
+  longint unsigned model_edges = 0;  // rising edges, numbered as the env numbers them
+  logic ale_before = 1'b0;
+  int unsigned pair_first = 0;  // which byte of a two-byte step the RAM's inputs showed in S25
+  longint unsigned ram_inputs_checked = 0;
+
+  always @(posedge env.reset) begin
+    ram_run_armed  = 0;
+    ram_run_active = 0;
+  end
+
+  // Set in each edge's own time step, for the watcher to sample at a RESET rise between edges
+  always @(posedge env.xtal_clk) begin
+    longint unsigned elapsed;
+    int unsigned cycle;
+    int unsigned state;
+    bit two_bytes;
+    model_edges++;
+    ram_decoding  = 1'b0;
+    ram_requested = 1'b0;
+    if (ram_run_active && model_edges >= run_first_edge) begin
+      elapsed = model_edges - run_first_edge;
+      cycle   = int'(elapsed / MC_STATES);
+      state   = int'(elapsed % MC_STATES);
+      if (ram_schedule.exists(cycle)) begin
+        two_bytes = (ram_schedule[cycle].count == 2);
+        ram_decoding = (state == 24) || (two_bytes && state == 23);
+        ram_requested = (state == 25) || (two_bytes && state == 24);
+      end
+    end
+  end
+
+  // Mid-clock, the RAM's inputs against the schedule: each byte in the state that section 13
+  // gives, and no other write
+  function automatic void check_ram_inputs();
+    longint unsigned elapsed = env.xtal_edges - run_first_edge;
+    int unsigned cycle = int'(elapsed / MC_STATES);
+    int unsigned state = int'(elapsed % MC_STATES);
+    logic we = env.`BEDROCK_TB_DATARAM.we_i;
+    logic [RAM_ADDR_W-1:0] addr = env.`BEDROCK_TB_DATARAM.waddr_i;
+    logic [DATA_W-1:0] data = env.`BEDROCK_TB_DATARAM.wdata_i;
+    ram_write_step step;
+    int index = -1;
+    if (env.reset !== 1'b0) return;
+    env.check(cycle < SCHEDULE_CYCLES, $sformatf("%s ran past its schedule", RAM_LOOP_HEX));
+    ram_inputs_checked++;
+    if (ram_schedule.exists(cycle)) begin
+      step = ram_schedule[cycle];
+      if (step.count == 1 && state == 26) index = 0;
+      if (step.count == 2 && state == 25) begin
+        pair_first = (we === 1'b1 && addr == RAM_ADDR_W'(step.addr[1]) && data === step.data[1]);
+        index = int'(pair_first);
+      end
+      if (step.count == 2 && state == 26) index = 1 - int'(pair_first);
+    end
+    if (index < 0) begin
+      env.check(we === 1'b0, $sformatf(
+                "data RAM write %02h to %02h in S%0d of machine cycle %0d after RUN, none expected",
+                data,
+                addr,
+                state,
+                cycle
+                ));
+    end else begin
+      env.check(we === 1'b1 && addr == RAM_ADDR_W'(step.addr[index]) && data === step.data[index],
+                $sformatf(
+                "S%0d of machine cycle %0d after RUN (%s): RAM inputs %s, expected %02h to %02h",
+                state,
+                cycle,
+                step.text,
+                $sformatf(
+                    "we %b %02h to %02h", we, data, addr
+                ),
+                step.data[index],
+                step.addr[index]
+                ));
+    end
+  endfunction
+
+  always @(negedge env.xtal_clk) begin
+    if (ram_run_armed && env.ale === 1'b1 && ale_before !== 1'b1) begin
+      run_first_edge = env.xtal_edges;
+      ram_run_armed  = 0;
+      ram_run_active = 1;
+    end
+    ale_before = env.ale;
+    if (ram_run_active) check_ram_inputs();
+  end
+
+  int unsigned ram_cut_rounds = 0;
+  int unsigned ram_cut_state[CUT_STATES];  // RESETs aimed at S22..S26
+  int unsigned ram_cut_stack = 0;  // of them in a CALL's or an entry's last cycle
+  int unsigned ram_cut_near_edge = 0;  // at most EDGE_MARGIN_PS before the next edge
+  int unsigned ram_bytes_stored = 0;  // the step's bytes after RESET: new value
+  int unsigned ram_bytes_kept = 0;  // old value
+  int unsigned ram_bytes_same = 0;  // new value equal to the old: either
+
+  // After the RESET, the array against the model: bytes the step does not write as before it;
+  // a byte decoded at S23 stored if RESET came after the edge ending S24 (in S25 or S26), one
+  // decoded at S24 if after the edge ending S25 (in S26), each whole. Which of a CALL's or an
+  // entry's bytes is decoded first the specification leaves open: in S25 either one is stored.
+  function automatic void check_ram_outcome(ram_write_step step, int unsigned state);
+    logic [DATA_W-1:0] now[RAM_WORDS];
+    bit is_new[2];
+    bit is_old[2];
+    bit ok;
+    bit written;
+    int unsigned addr;
+    foreach (now[i]) now[i] = env.`BEDROCK_TB_DATARAM.mem_q[i];
+    for (int unsigned byte_addr = 0; byte_addr < RAM_WORDS; byte_addr++) begin
+      written = 0;
+      for (int index = 0; index < step.count; index++)
+      if (step.addr[index] == byte_addr) written = 1;
+      if (step.known_before[byte_addr] && !written)
+        env.check(now[byte_addr] === step.ram_before[byte_addr], $sformatf(
+                  "RESET in S%0d of %s: data RAM byte %02h is %02h, %02h before the step",
+                  state,
+                  step.text,
+                  byte_addr,
+                  now[byte_addr],
+                  step.ram_before[byte_addr]
+                  ));
+    end
+    for (int index = 0; index < step.count; index++) begin
+      addr = step.addr[index];
+      is_new[index] = (now[addr] === step.data[index]);
+      is_old[index] = (now[addr] === step.ram_before[addr]);
+      env.check(is_new[index] || is_old[index], $sformatf(
+                "RESET in S%0d of %s: data RAM byte %02h is %02h, neither old %02h nor new %02h",
+                state,
+                step.text,
+                addr,
+                now[addr],
+                step.ram_before[addr],
+                step.data[index]
+                ));
+      if (is_new[index] && is_old[index]) ram_bytes_same++;
+      else if (is_new[index]) ram_bytes_stored++;
+      else ram_bytes_kept++;
+    end
+    if (step.count == 1) ok = (state >= 26) ? is_new[0] : is_old[0];
+    else if (state <= 24) ok = is_old[0] && is_old[1];
+    else if (state == 25) ok = (is_new[0] && is_old[1]) || (is_old[0] && is_new[1]);
+    else ok = is_new[0] && is_new[1];
+    env.check(ok, $sformatf(
+              "RESET in S%0d of %s: bytes %s",
+              state,
+              step.text,
+              step.count == 1 ? $sformatf(
+                  "%02h=%02h (old %02h, new %02h)",
+                  step.addr[0],
+                  now[step.addr[0]],
+                  step.ram_before[step.addr[0]],
+                  step.data[0]
+              ) : $sformatf(
+                  "%02h=%02h %02h=%02h (old %02h %02h, new %02h %02h)",
+                  step.addr[0],
+                  now[step.addr[0]],
+                  step.addr[1],
+                  now[step.addr[1]],
+                  step.ram_before[step.addr[0]],
+                  step.ram_before[step.addr[1]],
+                  step.data[0],
+                  step.data[1]
+              )
+              ));
+  endfunction
+
+  // RESET in S22..S26 of the last cycle of a writing step of the running firmware, the states in
+  // turn, a CALL or an entry in every other five rounds; the phase in turn a few ps before the
+  // next edge, mid-clock, or a few ps after the edge, its offset random
+  task automatic reset_in_ram_write();
+    int unsigned state = CUT_STATE_FIRST + ram_cut_rounds % CUT_STATES;
+    bit two_bytes = ((ram_cut_rounds / CUT_STATES) % 2 == 0);
+    int unsigned phase = ram_cut_rounds % 3;
+    int unsigned period = env.u_xtal_gen.period_ps;
+    int unsigned candidates[$];
+    int unsigned clocks = 0;
+    int unsigned cycle;
+    int unsigned offset_ps;
+    longint unsigned target_edge;
+    bit known;
+    ram_write_step step;
+    ram_cut_rounds++;
+    while (!ram_run_active && clocks < RUN_WAIT_CLOCKS) begin
+      @(negedge env.xtal_clk);
+      clocks++;
+    end
+    env.check(ram_run_active, $sformatf("no machine cycle %0d clocks after RUN", clocks));
+    // A step of the kind whose window is a few clocks ahead and whose bytes the model knows
+    foreach (ram_schedule[c]) begin
+      known = 1;
+      for (int index = 0; index < ram_schedule[c].count; index++)
+      if (!ram_schedule[c].known_before[ram_schedule[c].addr[index]]) known = 0;
+      if (known && (ram_schedule[c].count == 2) == two_bytes && c + 2 < SCHEDULE_CYCLES &&
+          run_first_edge + longint'(c) * MC_STATES + CUT_STATE_FIRST > env.xtal_edges + 3)
+        candidates.push_back(c);
+    end
+    env.check(candidates.size() > 0, "no data RAM write ahead to aim RESET at");
+    cycle = candidates[$urandom_range(candidates.size()-1)];
+    step = ram_schedule[cycle];
+    target_edge = run_first_edge + longint'(cycle) * MC_STATES + state;
+    case (phase)
+      0: offset_ps = period - $urandom_range(EDGE_MARGIN_PS, 1);
+      1: offset_ps = $urandom_range(period - EDGE_MARGIN_PS - 1, EDGE_MARGIN_PS + 1);
+      default: offset_ps = $urandom_range(EDGE_MARGIN_PS, 1);
+    endcase
+    while (env.xtal_edges + 2 < target_edge) @(negedge env.xtal_clk);
+    #(env.xtal_edge_time + real'(target_edge - env.xtal_edges) * real'(period) + real'(offset_ps) -
+      $realtime);
+    env.check(env.xtal_edges == target_edge && ram_run_active, $sformatf(
+              "RESET aimed after edge %0d, at edge %0d", target_edge, env.xtal_edges));
+    if ($test$plusargs("debug"))
+      $display(
+          "%0t RESET in S%0d of %s, %0d ps after the edge", $realtime, state, step.text, offset_ps
+      );
+    ram_cut_state[state-CUT_STATE_FIRST]++;
+    if (two_bytes) ram_cut_stack++;
+    if (phase == 0) ram_cut_near_edge++;
+    pulse_reset();
+    check_ram_outcome(step, state);
+  endtask
+
   task automatic round(scenario_e scenario);
     bedrock_tb_image image;
     cfg_beat_t beat;
@@ -478,6 +803,17 @@ module tb_top_reset;
         first = write_clocks;
         env.run();
         reset_in_write(first + $urandom_range(words, 1));
+      end
+      RAM_WRITE_CUT: begin
+        quiet = 0;
+        if (!ram_schedule_built) build_ram_schedule();
+        env.load_hex(RAM_LOOP_HEX, 0);
+        for (int unsigned addr = 0; addr < PROG_WORDS; addr++)
+        pm_old[addr] = env.pm_peek_word(addr);
+        ram_run_armed = 1;
+        env.run();
+        start_round();
+        reset_in_ram_write();
       end
       MID_READBACK: begin
         int unsigned first = $urandom_range(PROG_WORDS - 1);
@@ -591,8 +927,9 @@ module tb_top_reset;
         scenario_count[MID_INSTRUCTION], scenario_count[MID_LOAD], scenario_count[MID_CONFIG],
         scenario_count[COMMIT_RACE], "mid-readback", scenario_count[MID_READBACK], "mid-burst",
         scenario_count[MID_BURST]);
-    $display("rounds: %0d RESET in a prog WRITE's memory write, %0d in a scrub's",
-             scenario_count[LOAD_WRITE_CUT], scenario_count[SCRUB_WRITE_CUT]);
+    $display("rounds: %0d RESET in a prog WRITE's memory write, %0d in a scrub's, %0d %s",
+             scenario_count[LOAD_WRITE_CUT], scenario_count[SCRUB_WRITE_CUT],
+             scenario_count[RAM_WRITE_CUT], "in a firmware data RAM write");
     $display("commit races: %0d RESET one clock after the commit, %0d one clock before a %s",
              race_after, race_before, "boundary with no commit");
     $display("bursts: %0d with a WRITE in effect before RESET, %0d cut before any",
@@ -614,7 +951,39 @@ module tb_top_reset;
               ));
     env.check(u_pm_watch.cut_loader_writes > 0 && u_pm_watch.cut_scrub_writes > 0,
               "RESET never came in the clock of a loader write and of a scrub write");
+    $display("data RAM at RESET: %0d checked (%0d %s, %0d %s, %0d %s; %0d %s, %0d %s, %0d %s; %s",
+             u_ram_watch.windows, u_ram_watch.cut_at_inputs, "writes at its inputs",
+             u_ram_watch.cut_stored_new, "stored new", u_ram_watch.cut_near_edge,
+             "within 20 ps of the edge", u_ram_watch.cut_requested, "requests in the write stage",
+             u_ram_watch.cut_decoding, "being decoded", u_ram_watch.cut_split,
+             "one of each at once", $sformatf("%0d idle), %0d at an edge, not checked",
+                                              u_ram_watch.cut_idle, u_ram_watch.coincident));
+    $display("data RAM after RESET: %0d arrays compared, %0d clocks with the enable low as %s",
+             u_ram_watch.guards, u_ram_watch.held_edges, "required");
+    $display(
+        "data RAM writes aimed at: S22..S26 %0d %0d %0d %0d %0d (%0d %s, %0d %s); %s",
+        ram_cut_state[0], ram_cut_state[1], ram_cut_state[2], ram_cut_state[3], ram_cut_state[4],
+        ram_cut_stack, "CALL or entry", ram_cut_near_edge, "just before an edge",
+        $sformatf(
+            "bytes %0d stored, %0d kept, %0d same value; %0d clocks of the inputs as modelled",
+            ram_bytes_stored, ram_bytes_kept, ram_bytes_same, ram_inputs_checked));
+    env.check(u_ram_watch.windows + u_ram_watch.coincident == env.u_reset_drv.pulses, $sformatf(
+              "%0d RESET pulses, %0d data RAM windows",
+              env.u_reset_drv.pulses,
+              u_ram_watch.windows + u_ram_watch.coincident
+              ));
+    env.check(
+        u_ram_watch.cut_at_inputs > 0 && u_ram_watch.cut_near_edge > 0 &&
+                  u_ram_watch.cut_requested > 0 && u_ram_watch.cut_decoding > 0 &&
+                  u_ram_watch.cut_split > 0,
+        {
+        "RESET never came with a data RAM write at the inputs (also just before the edge), ",
+        "in the write stage, being decoded, or one byte at the inputs and one in the stage"
+        });
+    env.check(ram_bytes_stored > 0 && ram_bytes_kept > 0,
+              "no data RAM byte in flight at RESET was both stored and kept");
     env.checks += u_pm_watch.checks;
+    env.checks += u_ram_watch.checks;
     env.pass();
   end
 endmodule
