@@ -226,7 +226,8 @@ pnr:
 	  DESIGN_CONFIG=$(abspath flow/config.mk) FLOW_VARIANT=bedrock NUM_CORES=$$(nproc)
 	RESULTS_DIR=$(PNR_RESULTS) REPORTS_DIR=$(PNR_DIR)/reports/asap7/bedrock_mcu/bedrock \
 	  MACRO_LIBS=$(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib \
-	  PNR_CLOCKS="sys_clk xtal_clk conv_clk" openroad -no_init -exit flow/pnr_check.tcl \
+	  PNR_CLOCKS="sys_clk xtal_clk conv_clk" PNR_UNTIMED_INPUTS="reset_i t0_i t1_i adc_comp_i" \
+	  openroad -no_init -exit flow/pnr_check.tcl \
 	  2>&1 | grep -Ev '^\[WARNING|^ +[A-Z0-9]+_ASAP7' | tee $(PNR_DIR)/pnr_check.rpt
 
 # Gate-level simulation of the routed netlist in Icarus Verilog (zero delay) with the ASAP7

@@ -1,7 +1,8 @@
 # Sign-off check of a routed block for `make pnr`: every signal net routed, no router DRC
-# violation, and no negative worst setup (slow corner) or hold (fast corner) slack per clock,
-# resets included, on the final database with its extracted parasitics. Exits 1 on any miss,
-# and on a missing report or a clock with no timed endpoint.
+# violation, and no negative worst setup (slow corner) or hold (fast corner) slack per clock and
+# at the ports, resets included, on the final database with its extracted parasitics and the
+# constraints' margins. Exits 1 on any miss, and on a missing report, a missing margin or
+# minimum port delay, or a clock or port side with no timed path.
 set results $::env(RESULTS_DIR)
 set reports $::env(REPORTS_DIR)
 set failed 0
@@ -25,6 +26,22 @@ foreach corner {WC BC} tag {SS FF} {
 read_db $results/6_final.odb
 read_sdc $results/6_final.sdc
 read_spef $results/6_final.spef
+
+# The sign-off margins must have reached the final constraints: a nonzero setup and hold
+# uncertainty for every clock checked (the flow writes one line per clock and kind)
+set sdc_file [open $results/6_final.sdc]
+set sdc [read $sdc_file]
+close $sdc_file
+foreach clock $::env(PNR_CLOCKS) {
+  foreach kind {setup hold} {
+    set margin [regexp -inline -line "^set_clock_uncertainty -$kind (\\S+) \\{?$clock\\}?\$" $sdc]
+    if {[llength $margin] != 2 || [lindex $margin 1] <= 0} {
+      miss "$clock has no $kind clock uncertainty in the final constraints"
+    } else {
+      puts [format "%-9s %-5s margin %s ps" $clock $kind [lindex $margin 1]]
+    }
+  }
+}
 
 # The router's DRC report lists one "violation type" line per violation; empty means clean
 set drc_file [open $reports/5_route_drc.rpt]
@@ -54,6 +71,46 @@ foreach clock $::env(PNR_CLOCKS) {
     puts [format "%-9s %-5s %s worst slack %s ps" $clock $what $corner $slack]
     if {$slack eq "none"} { miss "$clock has no timed $what endpoint" } elseif {$slack < 0} {
       miss "$clock $what slack negative"
+    }
+  }
+}
+# Every port on its own: each input but the clocks and the asynchronous pins cut by false paths
+# (PNR_UNTIMED_INPUTS) and each output must have a timed setup (slow) and hold (fast) path, so a
+# port left without a minimum delay fails here; the worst slack of each side is printed
+proc port_slack {corner delay side port} {
+  set paths [find_timing_paths -corner $corner -path_delay $delay -$side $port \
+                 -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $paths] == 0} { return "none" }
+  return [get_property [lindex $paths 0] slack]
+}
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] { lappend clock_ports [get_full_name $source] }
+}
+foreach {side what ports} [list from inputs [all_inputs] to outputs [all_outputs]] {
+  foreach {corner delay check} {WC max setup BC min hold} {
+    set worst "none"
+    set timed 0
+    foreach port $ports {
+      set name [get_full_name $port]
+      if {$name in $clock_ports} { continue }
+      if {$side eq "from" && $name in $::env(PNR_UNTIMED_INPUTS)} { continue }
+      set slack [port_slack $corner $delay $side $port]
+      if {$slack eq "none"} { miss "$name has no timed $check path"; continue }
+      incr timed
+      if {$worst eq "none" || $slack < $worst} { set worst $slack }
+    }
+    if {$worst eq "none"} { miss "no timed $check path $side the $what"; continue }
+    puts [format "%-9s %-5s %s worst slack %.1f ps over %d ports" $what $check $corner $worst \
+              $timed]
+    if {$worst < 0} { miss "$check slack negative $side the $what" }
+  }
+}
+# The asynchronous pins are cut: none of them may have a timed path
+foreach name $::env(PNR_UNTIMED_INPUTS) {
+  foreach {corner delay} {WC max BC min} {
+    if {[port_slack $corner $delay from [get_ports $name]] ne "none"} {
+      miss "$name is meant to be cut but has a timed path"
     }
   }
 }
