@@ -59,7 +59,23 @@ One line each: what, and why. Tests that fail stay in the suite and are listed h
   enables still come off RESET's asynchronous path (false path in flow/constraints.sdc), so
   "a write in flight is stored whole or not at all" assumes the memory macro either writes
   the addressed word or leaves it when CE or WE breaks its setup or hold; the ASAP7 fakeram
-  macro is a stand-in, and this needs the real macro's data.
+  macro is a stand-in, and this needs the real macro's data. The data RAM no longer has this
+  weakness (its write goes through the two-stage write stage, whose enables clear only at a
+  clock edge); the program memory port does not use that stage because on the one-port macro
+  a write moved one clock later would meet the next access (the core's fetch timing and the
+  loader's pipeline would change), and a commit stage on the falling edge would break the
+  all-rising-edge design. A full mend is a design change not made.
+- The data RAM write stage's commit enable samples rst_ni as it falls, like a one-flop
+  synchronizer with a whole xtal_clk period to resolve; "stored whole or not at all" is an
+  MTBF argument there, not a certainty, and simulation has no metastability model. RESET
+  pulses narrower than the specification's 400 ps minimum are outside it; the zero-delay
+  tests still use pulses down to 100 ps, which every flop sees whole.
+- Companion blocks (`make synth-<block>`, floorplan stage): with the minimum port delays and
+  the 20 ps hold margin, worst hold at the fast corner is negative before the flow's hold
+  repair and with ideal clocks (exp8243 -15.4, ppi -16.5, supervisor -16.5, scanner -16.5 ps:
+  APB inputs through one or two gates into a register, and outputs straight from a flop
+  against the 35 ps receiver hold). The companions are not placed and routed, so their hold
+  closure by the flow's repair is not shown.
 - The loader's first access in the very clock the port passes to it (possible only after an
   uncorrectable fetch's automatic hold with a prog request already waiting) is not reached by
   any test; the assertion loader_port_owned in bedrock_mcu would catch a wrong owner there.
