@@ -40,8 +40,8 @@ export ADDER_MAP_FILE   =
 export DIE_AREA  = 0 0 70 190
 export CORE_AREA = 5 5 65 185
 
-# Hold repair at clock-tree synthesis and global routing works on estimated parasitics; the
-# routed, extracted block came out up to about 20 ps worse (the program memory macro's enables
-# against its 50 ps hold time), so repair aims 30 ps above each hold requirement (ps, as the
+# Hold repair at clock-tree synthesis and global routing works on estimated parasitics: with a
+# zero margin it left the program memory macro's enables, against their 50 ps hold time, 15.5 ps
+# short once routed and extracted, so repair aims 30 ps above each hold requirement (ps, the
 # platform's time unit)
 export HOLD_SLACK_MARGIN = 30
