@@ -88,7 +88,7 @@ Each figure names the make target that printed it; targets are the requirements'
 | --- | --- | --- | --- |
 | ALE period, every machine cycle of every core-level program | exactly 30 xtal_clk | min 30, max 30 | `make test-core_programs` |
 | instructions whose cycle count matches the model, every directed program | all | all (0 errors) | `make test-core_programs`, `make test-top_programs` |
-| random 256-instruction programs matching the model in every instruction's cycle count and effects, top level, 2,000 programs | at least 98% | 2,000 of 2,000 (100%), 1,296,428 instructions, 9,411 interrupt entries | `make random-long` (14 minutes) |
+| random 256-instruction programs matching the model in every instruction's cycle count and effects, top level, 2,000 programs | at least 98% | 2,000 of 2,000 (100%), 1,296,428 instructions, 9,411 interrupt entries | `make random-long` (re-run on this RTL: 29 minutes beside a `make pnr`; 14 alone before) |
 | ALE period over those 2,118,537 machine cycles | exactly 30 xtal_clk | min 30, max 30 | `make random-long` |
 | cfg WRITE in effect after acceptance, every accepted WRITE (4 seeds, about 4,500 WRITEs each): isolated, bursts of CFG_DEPTH + 2 and more, behind HOLD, RUN and READ, during a full-rate load, with cfg_rsp stalled 1,000 sys_clk, sys_clk slower and faster | at most 60 xtal_clk, only at a boundary | min 6, max 37 xtal_clk (isolated max 35, bursts 37, behind HOLD 37, RUN 37, READ 37, during a load 37, cfg_rsp stalled 36) | `make test-top_cfg_latency` |
 | prog load of 2,048 words, cfg_rsp always ready | at least 1 beat per 2 xtal_clk | 0.999 xtal_clk per beat (sys 2 ns), 1.500 (sys 5 ns: one beat per sys_clk) | `make test-top_loader` |
@@ -116,8 +116,8 @@ the conv_clk-side start seen through the handshake.
 | check | target | measured | make target |
 | --- | --- | --- | --- |
 | lines / branches per block over every test run | 90% | MCU 100.0% / 100.0%, exp8243 100% / 100%, ppi 100% / 100%, supervisor 98.3% / 98.3%, scanner 98.3% / 100% | `make coverage` |
-| test-plan cover points (RTL and testbenches) | all hit | 1,360 of 1,360 | `make coverage` |
-| SymbiYosys jobs | all PASS | all PASS | `make formal` |
+| test-plan cover points (RTL and testbenches) | all hit | 1,366 of 1,366 | `make coverage` |
+| SymbiYosys jobs | all PASS | all 13 PASS | `make formal` |
 | planted faults killed or proved equivalent by eqy | no survivor, at most 2 waived per table | MCU 29 killed + 1 equivalent of 30; exp8243 9 + 1 of 10; supervisor 9 + 1 of 10; scanner 9 + 1 of 10; ppi 10 of 10; 0 waived | `make mutants` |
 
 Coverage counts Verilator's line and branch points in rtl/ per block (a point is covered when
@@ -128,18 +128,32 @@ default arms are excluded in the RTL with their reasons).
 
 The stock OpenROAD flow with `flow/config.mk` and `flow/constraints.sdc` through detailed
 routing and fill, then `flow/pnr_check.tcl` on the final database with its extracted
-parasitics. Run on this release's MCU RTL (about 33 minutes on 4 cores), as was `make gls`
-below.
+parasitics. Run on this release's MCU RTL (54 minutes on 8 cores, the first half beside a
+`make random-long`), as was `make gls` below.
+
+Sign-off margins, from the constraints and checked in the final constraints by the sign-off
+script: a setup clock uncertainty of 100 ps and a hold clock uncertainty of 20 ps on every
+clock; every port has a maximum delay (a fifth of its clock's period) and a minimum delay
+(0 ps on inputs; on outputs minus a 35 ps receiver hold), so the hold checks at the ports are
+real. The crossing bounds are each clock's period less the 100 ps setup margin. The flow's
+hold repair aims 30 ps above each requirement (`HOLD_SLACK_MARGIN`). The slacks below
+include these margins.
 
 | figure | value |
 | --- | --- |
 | signal nets without a routed wire | 0 |
 | router DRC violations | 0 |
-| worst setup slack, slow corner: sys_clk (2.000 ns) / xtal_clk (3.333 ns) / conv_clk (3.333 ns) | +1163.6 / +2103.5 / +2401.7 ps |
-| worst hold slack, fast corner: sys_clk / xtal_clk / conv_clk | +26.4 / +5.2 / +30.9 ps (xtal_clk: the core's scrub write data at the program memory macro, against its 50 ps hold time) |
-| reset recovery (slow) / removal (fast) | +1665.0 / +24.9 ps |
-| bounded crossing paths (max delay) | +1604.5 ps |
-| cells (fill and tap included) / design area | 53,560 / 6,412 um^2 (59% utilization) |
+| worst setup slack, slow corner: sys_clk (2.000 ns) / xtal_clk (3.333 ns) / conv_clk (3.333 ns) | +733.1 / +1952.8 / +2294.6 ps |
+| worst hold slack, fast corner: sys_clk / xtal_clk / conv_clk | +28.4 / +5.3 / +27.7 ps (xtal_clk: the program memory macro's address inputs, against its 50 ps hold time) |
+| ports, each on its own: worst setup (slow) / hold (fast) from the 85 timed inputs | +733.1 / +84.8 ps |
+| ports, each on its own: worst setup (slow) / hold (fast) to the 143 outputs | +1110.4 / +46.8 ps |
+| reset recovery (slow) / removal (fast) | +1500.3 / +27.6 ps |
+| bounded crossing paths (max delay) | +1510.9 ps |
+| cells (fill and tap included) / design area | 55,530 / 6,596 um^2 (61% utilization) |
+
+A first run with the flow's default hold margin of 0 failed the sign-off: the macro's enables
+came out 15.5 ps short of hold at the fast corner once routed and extracted; the 30 ps repair
+margin is the mend.
 
 ### Gate-level simulation (`make gls`, outside CI)
 
@@ -151,16 +165,22 @@ stable at all 30,516 of its clock edges.
 
 ### Synthesis of the companion blocks (`make synth-<block>`, floorplan stage, outside CI)
 
-Ideal clocks and no wires; resets unbuffered before placement. Clock 300 MHz (3.333 ns).
+Ideal clocks and no wires; resets unbuffered before placement; no hold repair yet (the flow
+repairs hold after clock-tree synthesis, which these runs do not reach). Clock 300 MHz
+(3.333 ns), with the constraints' margins and minimum port delays as for the MCU.
 
 | block | cells | area | worst setup, slow corner | worst hold, fast corner |
 | --- | --- | --- | --- | --- |
-| exp8243 | 558 | 62 um^2 | +2513.4 ps | +30.8 ps |
-| supervisor | 3,120 | 393 um^2 | +2152.7 ps | +30.8 ps |
-| scanner (8 x 8) | 8,062 | 1,046 um^2 | +2217.1 ps | +30.8 ps |
-| ppi | 1,198 | 124 um^2 | +2299.1 ps | +30.8 ps |
+| exp8243 | 558 | 62 um^2 | +2413.4 ps | -15.4 ps (short_prog_o: flop straight to the pin) |
+| supervisor | 3,120 | 393 um^2 | +2052.7 ps | -16.5 ps (irq_o: flop straight to the pin; APB inputs -15.1 ps) |
+| scanner (8 x 8) | 8,062 | 1,046 um^2 | +2117.1 ps | -16.5 ps (irq_o: flop straight to the pin; APB inputs -15.6 ps) |
+| ppi | 1,198 | 124 um^2 | +2199.1 ps | -16.5 ps (irq_o: flop straight to the pin; APB inputs -15.1 ps) |
+
+The negative hold figures are port paths of one flop or one or two gates, before any hold
+buffering and without the clock tree's insertion delay; the known-issues list carries them.
 
 ### What was not run
 
-Place and route of the companion blocks; the scanner at 16 x 16 in synthesis; metastability
-(no synchronizer flop resolves late in simulation); `make random-long` in CI.
+Place and route of the companion blocks (so their hold repair is not shown); the scanner at
+16 x 16 in synthesis; metastability (no synchronizer flop resolves late in simulation);
+`make random-long` in CI.
