@@ -75,8 +75,10 @@ on this 8-core machine with the run pinned to a share of its cores (`taskset`, s
 gives the share), two runs side by side: on 6 cores 17.9 minutes (lint, test and elab 4.5;
 formal and coverage 9.0; mutants 4.5: 70 faults and 19 baselines in 272 s); on 2 cores
 52.5 minutes (lint, test and elab 12.3; formal and coverage 26.5; mutants 13.7). Alone on
-all 8 cores, on the final code: 13.4 minutes (3.3; 6.5; 3.7). The requirements aim at half an
-hour on 8 cores and allow 120 minutes on 2.
+all 8 cores, on that code: 13.4 minutes (3.3; 6.5; 3.7). Those runs were of the previous
+release's code. On this code, on the same 8-core machine: 43.7 minutes alone (lint, test and
+elab about 12.5, most of it beside one `make gls`; formal and coverage about 21.5; mutants
+9.6), and 63.4 minutes beside a `make pnr`; the 2-core time was not measured again. The requirements aim at half an hour on 8 cores and allow 120 minutes on 2.
 
 ## Measured figures
 
