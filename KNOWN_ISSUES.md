@@ -31,7 +31,7 @@ One line each: what, and why. Tests that fail stay in the suite and are listed h
 - CI on this code took 43.7 minutes alone on 8 cores, over the half hour the requirements aim
   at; the previous code took 13.4 on the same kind of machine. The added tests account for
   little of it (lint, test and elab alone went from 3.3 to about 12.5 minutes for nearly the
-  same tests), so the machine ran slower that day; this was not examined further, and the
+  same tests), which points to a slower machine that day (not examined further); the
   2-core time (52.5 minutes before) was not measured again.
 - Tests that read `tests/cases` (and tb/refmodel, which reads `tb/core_programs/runs`) find
   them by walking up from their run folder, so a `BUILD` folder outside the repository fails
