@@ -93,9 +93,10 @@ and, through the xtal one, the two released-flag synchronizers, whose flags must
 before the release. While a domain is in reset its stream ready and valid outputs are low, so no
 beat offered during RESET looks accepted. What RESET leaves: control state at reset values, configuration at its
 defaults, every FIFO empty, every program memory word with its old or its new value, data
-RAM not reset (as on the original). A data RAM write in flight when RESET asserts (an
-instruction's or an interrupt entry's, decoded at S23 or S24) is stored whole or not at all,
-and no other byte changes (section 13, "Memories").
+RAM not reset (as on the original). A program memory write in flight when RESET asserts (a
+prog WRITE, a scrub write-back) is stored whole or not at all, and no other word changes; a
+data RAM write in flight (an instruction's or an interrupt entry's, decoded at S23 or S24)
+is stored whole or not at all, and no other byte changes (section 13, "Memories").
 
 Core hold
 ---------
@@ -256,11 +257,12 @@ S29       any    boundary: port_in levels (one beat), configuration (WRITE), cor
                  release (RUN), CRR update and converter start (window boundary) are all
                  registered here and seen from S0 of the next cycle
 S0..S5    any    ``ale_o`` high (running only); ALE rises at the start of S0
-S1..S2    C1     opcode read at PC (internal)
+S1..S2    C1     opcode read at PC (internal: the memory's port register takes the request
+                 at S1, the memory reads at S2)
 S1..S2    C2     read of the second byte of a two-byte instruction, or of the JMPP/MOVP
-                 table byte (internal)
-S3        C1,C2  SECDED check and correction of the word read, in its own step; PC advances
-                 by one (C1, and C2 of a two-byte instruction)
+                 table byte (internal, as in C1)
+S3        C1,C2  SECDED check and correction of the word read (the memory's output), in its
+                 own step; PC advances by one (C1, and C2 of a two-byte instruction)
 S10       C1,C2  a corrected word is written back to program memory (the port is otherwise
                  free); MEM_CORRECTED or MEM_UNCORRECTABLE {address} raised (pulse in S11)
 S18       C2     MOVD A,Pp: A = {0000, ``exp_data_i``} (read at S18)
@@ -665,11 +667,12 @@ cfg and prog (loader)
                                                                   register
   prog WRITE  held (``held_i`` and the hold request both 1 at     P + 1: OK, or NOT_HELD
               P + 1): the data byte encoded (section 11) and      and memory unchanged
-              driven at P + 1, the word stored at P + 2
-  prog READ   held: read at P + 2, word captured at P + 3,        held: P + 4, rdata = the
-              decoded (``bedrock_ecc_dec``) in its own step into  corrected byte, ecc = its
-              the completion queue at P + 4; no write-back, no    status; else P + 1,
-              event                                               NOT_HELD
+              driven at P + 1, taken by the memory's port
+              register at P + 2, the word stored at P + 3
+  prog READ   held: port register at P + 2, read at P + 3, the    held: P + 4, rdata = the
+              memory's output decoded (``bedrock_ecc_dec``) in    corrected byte, ecc = its
+              its own step into the completion queue at P + 4;    status; else P + 1,
+              no write-back, no event                             NOT_HELD
   ==========  ==================================================  ========================
 
   The stage register holds the fields of the last accepted WRITE (the defaults after
@@ -711,8 +714,8 @@ cfg and prog (loader)
 
   RESET clears the stage and configuration registers, the take register, the hold queue,
   the memory unit and the completion queue at once; the configuration returns to its
-  defaults whole, a memory word is written at one edge or not at all, and no response is
-  left half-pushed.
+  defaults whole, a memory word is written at one edge or not at all (section 13,
+  "Memories"), and no response is left half-pushed.
 
 WRITE latency budget
   Requirement: every WRITE accepted on cfg (valid and ready at a sys_clk edge) is in effect
@@ -1033,8 +1036,9 @@ uncorrectable fetched program word              no commit, core held from the ne
                                                 sticky mem_error in responses until RUN
 RESET mid-instruction, mid-load, mid-config,    no partial state: configuration default, no
 mid-scrub, mid-readback                         torn memory word, no half-delivered beat; a
-                                                data RAM write in flight stored whole or
-                                                not at all (section 13, "Memories")
+                                                program memory or data RAM write in flight
+                                                stored whole or not at all (section 13,
+                                                "Memories")
 ==============================================  ===========================================
 
 13. Unit interfaces
@@ -1079,25 +1083,56 @@ RESET; resetting one side alone may lose or repeat one value.
 Memories (``rtl/mem``)
 ----------------------
 
-``bedrock_progmem``: ``clk_i, en_i, we_i, addr_i[10:0], wdata_i[12:0], rdata_o[12:0]``
-(``PM_WORD_W`` = 13: the stored word, data and check bits). One port. A read (en_i, not
-we_i) returns the word on rdata_o in the next clock; rdata_o is undefined in other clocks. A
-write (en_i and we_i) stores the word. Synthesis: one ``fakeram7_2048x39`` (bits 38:13 tied
-0, unused); simulation: the project's own model of that macro, chosen by the file list. No
-reset.
+``bedrock_progmem``: ``clk_i, rst_ni, en_i, we_i, addr_i[10:0], wdata_i[12:0],
+rdata_o[12:0]`` (``PM_WORD_W`` = 13: the stored word, data and check bits). One port, one
+``fakeram7_2048x39`` (bits 38:13 tied 0, unused) behind a port register; simulation uses the
+project's own model of that macro, chosen by the file list. The contents have no reset.
+
+=====  ============================================================================
+edge   port
+=====  ============================================================================
+n      port register: ``en = en_i and rst_ni``, ``we = we_i and rst_ni``, ``addr =
+       addr_i``, ``wdata = wdata_i``
+n+1    the macro reads the word at ``addr`` when ``en`` (it is on rdata_o until edge
+       n+2; rdata_o is undefined in other clocks), and stores ``wdata`` there when
+       ``en`` and ``we``
+=====  ============================================================================
+
+The port register is the macro's only input: none of the macro's inputs ever changes except
+at an xtal_clk edge, RESET or not. Its address and data registers have no reset; its two
+enables clear synchronously, by rst_ni sampled at their edge. A macro whose CE or WE moved
+inside its setup or hold window (an asynchronous clear would move them at RESET's own time)
+may write some cells of the addressed word and not others. The port register's enables come
+from the owners' enable flops, which RESET clears asynchronously and so can only fall; its
+address and data come from the owners' datapath registers and the owner select, which have
+no reset and change only at xtal_clk edges. So, for a request the owners register at edge
+n-1:
+
+* registered while RESET's clear was still settling, its address or word may be unsettled,
+  but it reaches the port register at n, when rst_ni has been low for a whole period
+  (section 2 gives how long it stays low): dropped;
+* registered cleanly, it reaches the port register with its own address and word. With
+  rst_ni high at n it is performed whole at n+1, whatever RESET does after n. With RESET
+  asserted well before n, its enables are low at n: dropped. With RESET asserting close to
+  n, each enable flop samples a falling input like a synchronizer's first stage and has a
+  whole period to settle before the macro uses it (an MTBF argument, as for the data RAM's
+  write stage below; both enable flops carry the synthesis attribute of synchronizer flops).
+  Each settles to 0 or to its request, never to a request that was not made, so the macro
+  does the access whole, or nothing (CE low), or a read (WE low).
+
+A write in flight at RESET is therefore stored whole or not at all, and no other word
+changes.
 
 The loader and the core share the port (``bedrock_mcu``): en_i and we_i are the OR of the
 two owners' enables (the loader's only while held, the core's only while running, never
 both), and addr_i and wdata_i come through a mux selected by held_o registered one xtal_clk
 late; the loader drives the port only from an edge that saw held_o high, the core only from
-S1, one clock after the select returns to it at S29. RESET's asserting edge is asynchronous
-and not timed against the macro, so of the port's inputs it changes only the enables, which
-it clears at once; the owners' address and write-data registers and the select are datapath
-flops without reset that change only at xtal_clk edges. A write in flight (a prog WRITE, a
-scrub write-back) therefore meets the macro's clock edge with its own address and word and
-is stored whole or not at all (section 2: every word keeps its old or its new value). Were
-they reset too, a RESET near that edge could store a mixed word or address, for example the
-all-zero word, a valid code word, at 000H, where SECDED cannot see it.
+S1, one clock after the select returns to it at S29. The port register delays both owners
+alike, so the macro sees the same order one clock later: the core's reads at S2, its
+write-back at S10, the loader's accesses at P + 3 (section 9). The owners' address and data
+registers and the select are datapath flops without reset: were they reset, a RESET near
+the port register's edge could hand it a mixed word or address, for example the all-zero
+word, a valid code word, at 000H, where SECDED cannot see it.
 
 ``bedrock_ecc_enc``: combinational, ``data_i[7:0], word_o[12:0]``. ``bedrock_ecc_dec``:
 combinational, ``word_i[12:0], data_o[7:0]`` (corrected), ``word_o[12:0]`` (corrected word,
@@ -1180,7 +1215,8 @@ held_o, pm_en_o, pm_we_o, pm_addr_o[10:0], pm_wdata_o[12:0], pm_rdata_i[12:0],
 mem_error_o, t1_filt_i[7:0], p0_in_i, p1_in_i, p2_in_i [7:0], t0_i, t1_i`` (raw pins),
 ``exp_data_i[3:0], p0_o, p0_oe_o, p1_o, p1_oe_o, p2_o, p2_oe_o, prog_o, sel_valid_o,
 sel_channel_o, crr_i[7:0], evt_valid_o, evt_o (evt_t)``. held_o is 1 from reset until RUN.
-pm_we_o with pm_wdata_o is the scrub write-back at S10 (only while running); mem_error_o is a
+pm_we_o with pm_wdata_o is the scrub write-back request in S9, stored at S10 (only while
+running); mem_error_o is a
 one-clock pulse with the MEM_UNCORRECTABLE event, for the loader's hold request and sticky
 flag. The memory port and the check, in a machine cycle that reads a word (C1; C2 of a
 two-byte instruction, JMPP or MOVP), by the edge that registers each step:
@@ -1188,14 +1224,16 @@ two-byte instruction, JMPP or MOVP), by the edge that registers each step:
 =====  ====================================================================================
 edge   core
 =====  ====================================================================================
-S0     pm_en_o and pm_addr_o (the fetch address) registered; the memory reads at S1
-S2     the 13-bit word taken from pm_rdata_i
-S3     ``bedrock_ecc_dec`` on that word, registered: byte (opcode or operand), status and
+S0     pm_en_o and pm_addr_o (the fetch address) registered; the memory's port register
+       takes them at S1
+S2     the memory reads; its output holds the 13-bit word on pm_rdata_i through S3
+S3     ``bedrock_ecc_dec`` on pm_rdata_i, registered: byte (opcode or operand), status and
        corrected word; PC + 1
 S4     C1: ``bedrock_decoder`` on the corrected opcode, registered (operand reads, ALU and
        tests follow from S5)
-S9     corrected: pm_en_o, pm_we_o high for one clock (S10) with pm_wdata_o = the corrected
-       word and pm_addr_o still the fetch address; the memory stores it at S10
+S8     corrected: pm_en_o, pm_we_o high for one clock (S9) with pm_wdata_o = the corrected
+       word and pm_addr_o still the fetch address; the port register takes it at S9 and
+       the memory stores it at S10
 S10    corrected: MEM_CORRECTED {address, 0} on evt_valid_o/evt_o (high in S11);
        uncorrectable: MEM_UNCORRECTABLE {address, 0} with mem_error_o (both high in S11)
 S27    uncorrectable: the hold is taken (held_o from S28, held from the next S0, even after
@@ -1271,9 +1309,12 @@ req_i (prog_beat_t), req_slot_i, held_i, hold_req_i, req_ok_o, busy_o, pm_en_o, 
 pm_addr_o, pm_wdata_o, pm_rdata_i, done_valid_o, done_slot_o, done_data_o[7:0],
 done_ecc_o (ecc_status_e)``. req_ok_o = held_i and hold_req_i (the held decision at the
 check edge). A request is accepted every clock: the port registers (``bedrock_ecc_enc`` in
-front of pm_wdata_o) at P + 1; a READ then follows its slot through the memory's clock and
-the captured word; done_* are ``bedrock_ecc_dec`` of the captured word (the decode step
-ends in the completion queue). busy_o: a port access or a READ in flight.
+front of pm_wdata_o) at P + 1; a READ then follows its slot through the clock of the
+memory's port register and the clock in which the memory's output holds the word; done_*
+are ``bedrock_ecc_dec`` of pm_rdata_i in that clock (the decode step ends in the completion
+queue at P + 4). busy_o: a port access or a READ in flight (a WRITE's clock in the memory's
+port register is not counted: a RUN waiting for it acts at the earliest on the edge that
+stores the word, and the core's first request reaches the port four edges after that).
 
 ``bedrock_loader_cq #(RSP_DEPTH = 16)``: completion queue. ``clk_i, rst_ni, boundary_i,
 push_valid_i, push_rsp_i (rsp_beat_t), push_wait_i (cq_wait_e), push_slot_o,

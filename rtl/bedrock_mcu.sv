@@ -319,15 +319,16 @@ module bedrock_mcu
   // The single memory port belongs to the loader while the core is held and to the core's
   // fetch, check and scrub otherwise; the loader uses it only while held (it issues an access
   // only with the hold request still up, so the core cannot leave the held state before the
-  // access's clock) and the core only while running. The enables, which RESET clears at once,
-  // are the OR of the two owners' (never both high). Address and write data are selected by
-  // the owner register, held_o one clock late: the loader issues only at an edge that sees
-  // held_o high, and that edge also hands it the port; held_o falls at S28 and the port goes
-  // back to the core at the S29 edge, one clock before the core's first enable (the read in
-  // S1); held_o rises at S28, long after the core's last enable (the scrub write in S10).
-  // The owner register has no reset: a datapath select that must not move on RESET's
-  // asynchronous edge (a write in flight keeps its address and word, so it is stored whole or
-  // not at all); every clock loads it, and it selects nothing while both enables are low.
+  // access's clock) and the core only while running. The enables are the OR of the two
+  // owners' (never both high). Address and write data are selected by the owner register,
+  // held_o one clock late: the loader issues only at an edge that sees held_o high, and that
+  // edge also hands it the port; held_o falls at S28 and the port goes back to the core at the
+  // S29 edge, one clock before the core's first enable (S1); held_o rises at S28, long after
+  // the core's last enable (the scrub write request in S9). The memory's port register
+  // (bedrock_progmem) takes all of this one clock later, for both owners alike. The owner
+  // register has no reset: it feeds that port register's address and data, which must not
+  // move on RESET's asynchronous edge; every clock loads it, and it selects nothing while
+  // both enables are low.
   always_ff @(posedge xtal_clk_i) begin
     pm_owner_loader_q <= core_held;
   end
@@ -339,6 +340,7 @@ module bedrock_mcu
 
   bedrock_progmem u_progmem (
       .clk_i  (xtal_clk_i),
+      .rst_ni (xtal_rst_n),
       .en_i   (pm_en),
       .we_i   (pm_we),
       .addr_i (pm_addr),

@@ -54,11 +54,12 @@ module bedrock_core
   // a program word: C1 always, C2 for a second byte or a JMPP/MOVP table byte.
   //
   //  state  cycle     action
-  //  S0     C1        pm_en/pm_addr <= PC (opcode read in S1)
+  //  S0     C1        pm_en/pm_addr <= PC (the memory's port register takes it at S1)
   //  S0     C2        pm_en/pm_addr <= PC (2-byte) or {PC[10:8], A} (JMPP, MOVP)
-  //  S2     reads     RAW <= pm_rdata (13-bit word); C1: opcode address kept
+  //  S2     reads     the memory reads the word; C1: opcode address kept
   //  S3     reads     SECDED: IR (C1) or IMM and its page (C2), ECC status, corrected word
-  //                   <= decode of RAW (status clean in a cycle that does not read)
+  //                   <= decode of pm_rdata, the memory's output in S3 (status clean in a
+  //                   cycle that does not read)
   //  S3     C1, C2    PC <= PC + 1 (C1, and C2 of a 2-byte instruction)
   //  S4     C1        DEC <= decode(IR)
   //  S5     exec      RAM read: R0/R1 (@Ri), Rr, or stack low byte at SP-1 (RET, RETI)
@@ -66,7 +67,8 @@ module bedrock_core
   //  S7     exec      RAM read: RD1[5:0] (@Ri), Rr, or stack high byte; OPADDR <= address
   //  S8     exec      OPND <= RAM data
   //  S9     exec      ALU: RES, RES_C, RES_AC <= alu(A or OPND, OPND or IMM, C, AC)
-  //  S9     reads     corrected word: pm_en, pm_we <= 1 (the write-back is in S10)
+  //  S8     reads     corrected word: pm_en, pm_we <= 1 (port register at S9, the
+  //                   memory stores it at S10)
   //  S10    exec      DJNZ: JUMP <= RES != 0
   //  S10    reads     corrected word written back at the fetch address; MEM_CORRECTED or
   //                   MEM_UNCORRECTABLE {address} raised, mem_error with the latter
@@ -92,9 +94,11 @@ module bedrock_core
   // effect: every step from S4 on that changes architectural state, a pin or an event is
   // blocked, and the core is held from the next boundary.
   // -----------------------------------------------------------------------------------------
+  // A read request leaves the core at S0, the memory's port register takes it at S1 and the
+  // memory reads at S2; a write-back request leaves at S8 and is stored at S10
   localparam mc_state_t S_FETCH_ISSUE = 5'd0;
-  localparam mc_state_t S_FETCH_READ = 5'd1;
-  localparam mc_state_t S_FETCH_CAPTURE = 5'd2;
+  localparam mc_state_t S_FETCH_STAGE = 5'd1;
+  localparam mc_state_t S_FETCH_READ = 5'd2;
   localparam mc_state_t S_FETCH_ADVANCE = S_ECC_CHECK;
   localparam mc_state_t S_DECODE = 5'd4;
   localparam mc_state_t S_PTR_READ = 5'd5;
@@ -102,7 +106,8 @@ module bedrock_core
   localparam mc_state_t S_OPND_READ = 5'd7;
   localparam mc_state_t S_OPND_CAPTURE = 5'd8;
   localparam mc_state_t S_ALU_STEP = 5'd9;
-  localparam mc_state_t S_SCRUB_ISSUE = S_SCRUB - 5'd1;
+  localparam mc_state_t S_SCRUB_ISSUE = S_SCRUB - 5'd2;
+  localparam mc_state_t S_SCRUB_STAGE = S_SCRUB - 5'd1;
   localparam mc_state_t S_ZERO_TEST = 5'd10;
   localparam mc_state_t S_COND_TEST = 5'd23;
   localparam mc_state_t S_STACK_LOW = 5'd23;
@@ -136,15 +141,14 @@ module bedrock_core
 
   // Program memory port enables, the word read, its check, and the instruction it holds
   typedef struct packed {
-    logic                 pm_en;
-    logic                 pm_we;
-    logic [PM_WORD_W-1:0] raw;          // word as read (S2)
-    ecc_status_e          ecc;          // check of this machine cycle's read (S3)
-    logic [DATA_W-1:0]    opcode;
-    logic [PC_W-1:0]      opcode_addr;
-    logic [DATA_W-1:0]    imm;
-    logic [2:0]           imm_page;
-    decode_t              dec;
+    logic              pm_en;
+    logic              pm_we;
+    ecc_status_e       ecc;          // check of this machine cycle's read (S3)
+    logic [DATA_W-1:0] opcode;
+    logic [PC_W-1:0]   opcode_addr;
+    logic [DATA_W-1:0] imm;
+    logic [2:0]        imm_page;
+    decode_t           dec;
   } fetch_regs_t;
 
   // Program memory port address and write data: datapath without reset (see their flops)
@@ -190,7 +194,6 @@ module bedrock_core
   localparam fetch_regs_t FETCH_RESET = '{
       pm_en: 1'b0,
       pm_we: 1'b0,
-      raw: '0,
       ecc: ECC_CLEAN,
       opcode: '0,
       opcode_addr: '0,
@@ -342,7 +345,7 @@ module bedrock_core
   ecc_status_e                 ecc_status;
 
   bedrock_ecc_dec u_ecc_dec (
-      .word_i  (fetch_q.raw),
+      .word_i  (pm_rdata_i),
       .data_o  (ecc_data),
       .word_o  (ecc_word),
       .status_o(ecc_status)
@@ -581,8 +584,9 @@ module bedrock_core
   end
 
   // -----------------------------------------------------------------------------------------
-  // Fetch: opcode in C1, operand or table byte in C2; SECDED check in its own step, then the
-  // decode; a corrected word goes back to memory in S10 (the port is otherwise idle there)
+  // Fetch: opcode in C1, operand or table byte in C2; SECDED check of the memory's output in
+  // its own step, then the decode; a corrected word goes back to memory at S10 (the port is
+  // otherwise idle there)
   // -----------------------------------------------------------------------------------------
   always_comb begin
     fetch_next       = fetch_q;
@@ -597,11 +601,8 @@ module bedrock_core
       fetch_next.pm_en = 1'b1;
       pm_next.pm_addr  = table_read ? {arch_q.pc[PC_W-1:DATA_W], arch_q.acc} : arch_q.pc;
     end
-    if ((state_i == S_FETCH_CAPTURE) && read_cycle) begin
-      fetch_next.raw = pm_rdata_i;
-      if (in_c1) begin
-        fetch_next.opcode_addr = pm_q.pm_addr;
-      end
+    if ((state_i == S_FETCH_READ) && in_c1) begin
+      fetch_next.opcode_addr = pm_q.pm_addr;
     end
     if ((state_i == S_ECC_CHECK) && running) begin
       fetch_next.ecc = ECC_CLEAN;
@@ -865,11 +866,11 @@ module bedrock_core
     end
   end
 
-  // The memory port's address and write data have no reset: a datapath that must not move on
-  // RESET's asynchronous edge, which clears only pm_en and pm_we, so that a scrub write in
-  // flight reaches the memory with its own address and word, whole or not at all. Every clock
-  // loads them (the hold clear included); each access loads its address at S0 and the scrub
-  // its word at S3 of the same machine cycle, so no reset value is ever read.
+  // The memory port's address and write data have no reset: the memory's port register takes
+  // them a clock after pm_en and pm_we, and they must not move on RESET's asynchronous edge
+  // there, so that a request it still takes meets the memory with its own address and word.
+  // Every clock loads them (the hold clear included); each access loads its address at S0 and
+  // the scrub its word at S3 of the same machine cycle, so no reset value is ever read.
   always_ff @(posedge clk_i) begin
     pm_q <= pm_d;
   end
@@ -916,15 +917,17 @@ module bedrock_core
   `ASSERT(event_one_clock, evt_valid_o |=> !evt_valid_o, clk_i, rst_ni)
   `ASSERT(sel_only_at_commit, out_next.sel_valid |-> state_i == S_OUT, clk_i, rst_ni)
   `ASSERT(no_memory_access_while_held, pm_en_o |-> running && !held_o, clk_i, rst_ni)
-  `ASSERT(read_in_s1_write_in_s10,
-          pm_en_o |-> (state_i == S_FETCH_READ && !pm_we_o) || (state_i == S_SCRUB && pm_we_o),
-          clk_i, rst_ni)
+  `ASSERT(
+      read_request_in_s1_write_in_s9,
+      pm_en_o |-> (state_i == S_FETCH_STAGE && !pm_we_o) || (state_i == S_SCRUB_STAGE && pm_we_o),
+      clk_i, rst_ni)
   `ASSERT(write_only_with_enable, pm_we_o |-> pm_en_o, clk_i, rst_ni)
   // The write-back is the corrected word of this cycle's read, at the address it was read from
   `ASSERT(write_back_after_correction,
           pm_we_o |-> running && (fetch_q.ecc == ECC_CORRECTED) && read_cycle, clk_i, rst_ni)
   `ASSERT(correction_written_back,
-          state_i == S_SCRUB && running && fetch_q.ecc == ECC_CORRECTED |-> pm_we_o, clk_i, rst_ni)
+          state_i == S_SCRUB_STAGE && running && fetch_q.ecc == ECC_CORRECTED |-> pm_we_o, clk_i,
+          rst_ni)
   `ASSERT(write_back_at_fetch_address, pm_we_o |-> $stable(pm_addr_o), clk_i, rst_ni)
   `ASSERT(status_only_after_a_read,
           fetch_q.ecc != ECC_CLEAN && state_i > S_ECC_CHECK |-> read_cycle, clk_i, rst_ni)
@@ -1034,8 +1037,8 @@ module bedrock_core
   /* verilator lint_off SYNCASYNCNET */
   `ASSERT(port_addr_loaded, pm_en_o |-> pm_addr_loaded_q, clk_i, rst_ni)
   `ASSERT(scrub_word_loaded, pm_we_o |-> pm_word_loaded_q, clk_i, rst_ni)
-  `ASSERT(opcode_addr_loaded, (state_i == S_FETCH_CAPTURE) && read_cycle |-> pm_addr_loaded_q,
-          clk_i, rst_ni)
+  `ASSERT(opcode_addr_loaded, (state_i == S_FETCH_READ) && read_cycle |-> pm_addr_loaded_q, clk_i,
+          rst_ni)
   `ASSERT(imm_page_loaded, (state_i == S_ECC_CHECK) && in_c2 && second_read |-> pm_addr_loaded_q,
           clk_i, rst_ni)
   `ASSERT(mem_event_addr_loaded, out_next.evt_valid && (state_i == S_SCRUB) |-> pm_addr_loaded_q,

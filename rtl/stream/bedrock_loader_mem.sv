@@ -1,6 +1,6 @@
 // Loader memory access: a prog request from the take register is decided held or not, a
-// held WRITE is encoded and written, a held READ is read, captured after the memory's clock
-// of latency and decoded in a step of its own on its way into the completion queue.
+// held WRITE is encoded and written, a held READ is read and the memory's output decoded in
+// a step of its own on its way into the completion queue.
 `include "bedrock_assert.svh"
 module bedrock_loader_mem
   import bedrock_pkg::*;
@@ -43,13 +43,13 @@ module bedrock_loader_mem
   logic [PM_WORD_W-1:0] pm_wdata_q;
   // A READ is the port clock of an access without a write
   logic read_issued;
-  // A READ's slot through the port clock, the memory's clock of latency and the captured word
+  // A READ's slot through the port clock, the clock of the memory's port register and the
+  // clock in which the memory's output holds the word
   logic [SLOT_W-1:0] read_issued_slot_q;
-  logic read_data_q;
-  logic [SLOT_W-1:0] read_data_slot_q;
+  logic read_stage_q;
+  logic [SLOT_W-1:0] read_stage_slot_q;
   logic word_valid_q;
   logic [SLOT_W-1:0] word_slot_q;
-  logic [PM_WORD_W-1:0] word_q;
 
   logic [PM_WORD_W-1:0] unused_corrected_word;
 
@@ -67,27 +67,26 @@ module bedrock_loader_mem
       pm_en_q            <= 1'b0;
       pm_we_q            <= 1'b0;
       read_issued_slot_q <= '0;
-      read_data_q        <= 1'b0;
-      read_data_slot_q   <= '0;
+      read_stage_q       <= 1'b0;
+      read_stage_slot_q  <= '0;
       word_valid_q       <= 1'b0;
       word_slot_q        <= '0;
     end else begin
       pm_en_q      <= issue;
       pm_we_q      <= issue && (req_i.op == PROG_WRITE);
-      read_data_q  <= read_issued;
-      word_valid_q <= read_data_q;
+      read_stage_q <= read_issued;
+      word_valid_q <= read_stage_q;
       if (issue) begin
         read_issued_slot_q <= req_slot_i;
       end
-      read_data_slot_q <= read_issued_slot_q;
-      word_slot_q      <= read_data_slot_q;
+      read_stage_slot_q <= read_issued_slot_q;
+      word_slot_q       <= read_stage_slot_q;
     end
   end
 
   // The port's address and write data are datapath without reset, loaded at every issue with
-  // the enables they go with: RESET's asynchronous edge clears only pm_en and pm_we, so at the
-  // memory's clock edge a write in flight still has its own address and word and is stored
-  // whole or not at all
+  // the enables they go with: the memory's port register takes them a clock later, and RESET's
+  // asynchronous edge must not move them there (bedrock_progmem)
   always_ff @(posedge clk_i) begin
     if (issue) begin
       pm_addr_q  <= req_i.addr;
@@ -95,15 +94,10 @@ module bedrock_loader_mem
     end
   end
 
-  // The read word is datapath, taken only in the clock the memory presents it
-  always_ff @(posedge clk_i) begin
-    if (read_data_q) begin
-      word_q <= pm_rdata_i;
-    end
-  end
-
+  // The memory's output is registered (the macro's read), so its decode is the step's one
+  // operation; the completion queue takes the result
   bedrock_ecc_dec u_ecc_dec (
-      .word_i  (word_q),
+      .word_i  (pm_rdata_i),
       .data_o  (done_data_o),
       .word_o  (unused_corrected_word),
       .status_o(done_ecc_o)
@@ -111,7 +105,11 @@ module bedrock_loader_mem
 
   assign done_valid_o = word_valid_q;
   assign done_slot_o = word_slot_q;
-  assign busy_o = pm_en_q || read_data_q || word_valid_q;
+  // busy_o ends with the port clock. A RUN that waited for it acts at the earliest on the edge
+  // at which the memory's port register hands a WRITE to the macro, and the core's first
+  // request reaches that register four edges later (hold request sampled at S27, held_o at
+  // S28, the select at S29, the request at S0), so the port register needs no count here
+  assign busy_o = pm_en_q || read_stage_q || word_valid_q;
 
   assign pm_en_o = pm_en_q;
   assign pm_we_o = pm_we_q;
@@ -129,9 +127,9 @@ module bedrock_loader_mem
   `ASSERT(port_only_while_held, pm_en_o |-> held_i, clk_i, rst_ni)
   `ASSERT(write_within_access, pm_we_o |-> pm_en_o, clk_i, rst_ni)
   `ASSERT(read_is_access, issue && (req_i.op == PROG_READ) |=> read_issued, clk_i, rst_ni)
-  `ASSERT(word_known, read_data_q |-> !$isunknown(pm_rdata_i), clk_i, rst_ni)
+  `ASSERT(word_known, word_valid_q |-> !$isunknown(pm_rdata_i), clk_i, rst_ni)
   `ASSERT(req_known, req_valid_i |-> !$isunknown({req_i, req_slot_i}), clk_i, rst_ni)
-  `ASSERT(decode_in_own_step, word_valid_q |-> $past(read_data_q), clk_i, rst_ni)
+  `ASSERT(decode_in_own_step, word_valid_q |-> $past(read_stage_q), clk_i, rst_ni)
   // The address and word, which have no reset, are those of the access they go with and
   // change only at an issue edge
   `ASSERT(addr_of_access, issue |=> pm_en_o && (pm_addr_o == $past(req_i.addr)), clk_i, rst_ni)

@@ -73,6 +73,7 @@ module bedrock_core_harness
 
   bedrock_progmem u_progmem (
       .clk_i  (bus.clk),
+      .rst_ni (bus.rst_n),
       .en_i   (pm_en),
       .we_i   (pm_we),
       .addr_i (pm_addr),
