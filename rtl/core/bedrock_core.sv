@@ -66,9 +66,9 @@ module bedrock_core
   //  S6     exec      RD1 <= RAM data
   //  S7     exec      RAM read: RD1[5:0] (@Ri), Rr, or stack high byte; OPADDR <= address
   //  S8     exec      OPND <= RAM data
-  //  S9     exec      ALU: RES, RES_C, RES_AC <= alu(A or OPND, OPND or IMM, C, AC)
   //  S8     reads     corrected word: pm_en, pm_we <= 1 (port register at S9, the
   //                   memory stores it at S10)
+  //  S9     exec      ALU: RES, RES_C, RES_AC <= alu(A or OPND, OPND or IMM, C, AC)
   //  S10    exec      DJNZ: JUMP <= RES != 0
   //  S10    reads     corrected word written back at the fetch address; MEM_CORRECTED or
   //                   MEM_UNCORRECTABLE {address} raised, mem_error with the latter
