@@ -299,7 +299,7 @@ Every expander instruction works when all of these hold (times from PROG's fall,
 edge counted with its synchronizer flop resolving one edge late where that is worse):
 
 ====  =========================================  ==============================  ===================
-#     requirement                                worst case                      ratio r = X / T
+\#    requirement                                worst case                      ratio r = X / T
 ====  =========================================  ==============================  ===================
 1     command taken inside its hold              S_F <= 2 T < 10 X               r > 1/5
 2     the MCU's pulse is accepted                31 X >= (W + 1) T               r >= (W + 1) / 31
@@ -381,33 +381,43 @@ recorded.
 10. Bad input
 =============
 
-==============================================  ===============================================
-condition                                       behaviour
-==============================================  ===============================================
-PROG falls with CS high (synchronized CS 1 at   pulse ignored: no capture, no change, not
-F + 1)                                          recorded
-CS rises during a sequence (synchronized CS 1   sequence ended at that edge: bus released, no
-at an edge F + 2 .. R + 1)                      update; a read accepted before stays an input;
-                                                not recorded
-PROG low for n < W synchronized periods (CS     ignored: no drive, no latch or direction
-low)                                            change; ``short_prog_o`` set at R + 1
-PROG glitch the synchronizer never sees         nothing happens
-PROG rises after acceptance, before F + D       read: port made an input, bus never driven
-(read)
-PROG already low when reset releases            ignored until PROG has been seen high; the
-                                                next fall starts a sequence
-reset_i during a sequence                       reset state at once (bus released, ports
-                                                inputs, latches 0, status 0); the MCU reads
-                                                1111 from its pull-ups or loses its write;
-                                                the rest of the pulse is ignored
-short pulse and clear at the same edge          ``short_prog_o`` set (set wins)
-PROG goes high briefly inside a pulse, long     the pulse ends there (rise at R) and the next
-enough to be seen                               fall starts a new sequence with whatever the
-                                                bus shows then
-bus or CS changing at a capture point (clock    that nibble may take old or new bits, each on
-outside section 8's limits)                     its own; still at most one update per pulse
-code or port outside the defined values         impossible (two bits each)
-==============================================  ===============================================
++-----------------------------------------------+------------------------------------------------+
+| condition                                     | behaviour                                      |
++===============================================+================================================+
+| PROG falls with CS high (synchronized CS 1 at | pulse ignored: no capture, no change, not      |
+| F + 1)                                        | recorded                                       |
++-----------------------------------------------+------------------------------------------------+
+| CS rises during a sequence (synchronized CS 1 | sequence ended at that edge: bus released, no  |
+| at an edge F + 2 .. R + 1)                    | update; a read accepted before stays an input; |
+|                                               | not recorded                                   |
++-----------------------------------------------+------------------------------------------------+
+| PROG low for n < W synchronized periods (CS   | ignored: no drive, no latch or direction       |
+| low)                                          | change; ``short_prog_o`` set at R + 1          |
++-----------------------------------------------+------------------------------------------------+
+| PROG glitch the synchronizer never sees       | nothing happens                                |
++-----------------------------------------------+------------------------------------------------+
+| PROG rises after acceptance, before F + D     | read: port made an input, bus never driven     |
+| (read)                                        |                                                |
++-----------------------------------------------+------------------------------------------------+
+| PROG already low when reset releases          | ignored until PROG has been seen high; the     |
+|                                               | next fall starts a sequence                    |
++-----------------------------------------------+------------------------------------------------+
+| reset_i during a sequence                     | reset state at once (bus released, ports       |
+|                                               | inputs, latches 0, status 0); the MCU reads    |
+|                                               | 1111 from its pull-ups or loses its write;     |
+|                                               | the rest of the pulse is ignored               |
++-----------------------------------------------+------------------------------------------------+
+| short pulse and clear at the same edge        | ``short_prog_o`` set (set wins)                |
++-----------------------------------------------+------------------------------------------------+
+| PROG goes high briefly inside a pulse, long   | the pulse ends there (rise at R) and the next  |
+| enough to be seen                             | fall starts a new sequence with whatever the   |
+|                                               | bus shows then                                 |
++-----------------------------------------------+------------------------------------------------+
+| bus or CS changing at a capture point (clock  | that nibble may take old or new bits, each on  |
+| outside section 8's limits)                   | its own; still at most one update per pulse    |
++-----------------------------------------------+------------------------------------------------+
+| code or port outside the defined values       | impossible (two bits each)                     |
++-----------------------------------------------+------------------------------------------------+
 
 11. Unit interfaces
 ===================

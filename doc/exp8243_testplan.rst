@@ -53,81 +53,103 @@ with set winning over clear. Testbench pin changes fall on odd and clock edges o
 picoseconds (in the MCU test the expander's edges sit an odd number of picoseconds from
 xtal_clk's), so the model knows exactly which edge takes each change.
 
-===============================================  ============================================
-check                                            where
-===============================================  ============================================
-every output (bus_o, bus_oe_o, p4..p7 value      checker, every clk_i falling edge and 1 ps
-and drive, short_prog_o) equals the model        after each RESET rise
-drive window from the pins alone: start only     checker, every falling edge with bus_oe_o
-after PROG and CS were taken low at the D edges  high
-before the last N, end within (N + 1) T of
-PROG or CS rising
-no contention: the MCU side and the expander     bus model, every drive change
-never drive one line at once
-read at the MCU's sample: driven, equal to the   unit BFM (legal accesses); MCU test
-model's drive and to the pins where they stood   protocol monitor at the +29 X edge
-still around the capture
-the port the MCU expects after each access       unit test (own bookkeeping of accesses);
-(latch, output or input)                         MCU test 20 X after each rise
-MCU events, pins, instruction starts and cycle   MCU reference checker (MCU test)
-counts; exp_data_i at C2 S18
-===============================================  ============================================
++-------------------------------------------------+--------------------------------------------+
+| check                                           | where                                      |
++=================================================+============================================+
+| every output (bus_o, bus_oe_o, p4..p7 value     | checker, every clk_i falling edge and 1 ps |
+| and drive, short_prog_o) equals the model       | after each RESET rise                      |
++-------------------------------------------------+--------------------------------------------+
+| drive window from the pins alone: start only    | checker, every falling edge with bus_oe_o  |
+| after PROG and CS were taken low at the D edges | high                                       |
+| before the last N, end within (N + 1) T of      |                                            |
+| PROG or CS rising                               |                                            |
++-------------------------------------------------+--------------------------------------------+
+| no contention: the MCU side and the expander    | bus model, every drive change              |
+| never drive one line at once                    |                                            |
++-------------------------------------------------+--------------------------------------------+
+| read at the MCU's sample: driven, equal to the  | unit BFM (legal accesses); MCU test        |
+| model's drive and to the pins where they stood  | protocol monitor at the +29 X edge         |
+| still around the capture                        |                                            |
++-------------------------------------------------+--------------------------------------------+
+| the port the MCU expects after each access      | unit test (own bookkeeping of accesses);   |
+| (latch, output or input)                        | MCU test 20 X after each rise              |
++-------------------------------------------------+--------------------------------------------+
+| MCU events, pins, instruction starts and cycle  | MCU reference checker (MCU test)           |
+| counts; exp_data_i at C2 S18                    |                                            |
++-------------------------------------------------+--------------------------------------------+
 
 3. Features
 ===========
 
-==============================================  =======================  =====================
-specification                                   test                     cover point (checker
-                                                                         unless noted)
-==============================================  =======================  =====================
-read: command at the fall, port made an input   unit, mcu, fv, formal    ``cov_read_p4`` ..
-at F + W, drive of the synchronized pins from                            ``cov_read_p7``,
-F + D until R + 1                                                        ``cov_drive_start``
-write, OR, AND: data at S_R, latch and output   unit, mcu, fv, formal    ``cov_write_pN``,
-at R + 1; OR and AND act on the latch, also of                           ``cov_or_pN``,
-an input port                                                            ``cov_and_pN``
-                                                                         (N = 4..7)
-direction change each way, per port             unit, mcu, fv, formal    ``cov_to_output_pN``,
-                                                                         ``cov_to_input_pN``
-read with W <= n < D: input, never driven       unit                     ``cov_read_no_drive``
-one port change per pulse, only the addressed   unit, fv, formal         \-
-port; four drive enables equal
-status set at R + 1 of a short selected pulse,  unit, fv, formal         ``cov_short``,
-cleared by the synchronized clear, set wins                              ``cov_short_cleared``,
-                                                                         ``cov_set_wins``
-reset state at once; reset in a sequence        unit, fv                 ``cov_reset_in_sequence``
-PROG low when reset releases: ignored until     unit                     ``cov_release_prog_low``
-seen high
-every MOVD, ANLD, ORLD on P4..P7 through the    mcu                      ratio covers below
-MCU, pins changed between reads
-==============================================  =======================  =====================
++------------------------------------------------+------------------+---------------------------+
+| specification                                  | test             | cover point (checker      |
+|                                                |                  | unless noted)             |
++================================================+==================+===========================+
+| read: command at the fall, port made an input  | unit, mcu, fv,   | ``cov_read_p4`` ..        |
+| at F + W, drive of the synchronized pins from  | formal           | ``cov_read_p7``,          |
+| F + D until R + 1                              |                  | ``cov_drive_start``       |
++------------------------------------------------+------------------+---------------------------+
+| write, OR, AND: data at S_R, latch and output  | unit, mcu, fv,   | ``cov_write_pN``,         |
+| at R + 1; OR and AND act on the latch, also of | formal           | ``cov_or_pN``,            |
+| an input port                                  |                  | ``cov_and_pN``            |
+|                                                |                  | (N = 4..7)                |
++------------------------------------------------+------------------+---------------------------+
+| direction change each way, per port            | unit, mcu, fv,   | ``cov_to_output_pN``,     |
+|                                                | formal           | ``cov_to_input_pN``       |
++------------------------------------------------+------------------+---------------------------+
+| read with W <= n < D: input, never driven      | unit             | ``cov_read_no_drive``     |
++------------------------------------------------+------------------+---------------------------+
+| one port change per pulse, only the addressed  | unit, fv, formal | \-                        |
+| port; four drive enables equal                 |                  |                           |
++------------------------------------------------+------------------+---------------------------+
+| status set at R + 1 of a short selected pulse, | unit, fv, formal | ``cov_short``,            |
+| cleared by the synchronized clear, set wins    |                  | ``cov_short_cleared``,    |
+|                                                |                  | ``cov_set_wins``          |
++------------------------------------------------+------------------+---------------------------+
+| reset state at once; reset in a sequence       | unit, fv         | ``cov_reset_in_sequence`` |
++------------------------------------------------+------------------+---------------------------+
+| PROG low when reset releases: ignored until    | unit             | ``cov_release_prog_low``  |
+| seen high                                      |                  |                           |
++------------------------------------------------+------------------+---------------------------+
+| every MOVD, ANLD, ORLD on P4..P7 through the   | mcu              | ratio covers below        |
+| MCU, pins changed between reads                |                  |                           |
++------------------------------------------------+------------------+---------------------------+
 
 4. Limits
 =========
 
-==============================================  =======================  =====================
-limit                                           test                     cover point
-==============================================  =======================  =====================
-slowest clk_i, r > max((N + D + 1) / 29,        unit run 1 and 6 (each   ``cov_ratio_slow_read``,
-(N + 2) / 9): at the limit every access at the  set), mcu runs 1, 2      ``cov_ratio_slow_update``
-MCU's timing works                                                       (unit env, mcu tb)
-fastest clk_i, r <= (N + D - 1) / 10            unit run 2, mcu runs     ``cov_ratio_fast_read``,
-                                                4, 5                     ``cov_ratio_fast_update``
-inside the band                                 unit runs 3..5, mcu      ``cov_ratio_nominal_read``,
-                                                runs 3, 6                ``cov_ratio_random_read``
-below the slowest limit (clk_i at 2 X): the     mcu run 7, expected      the run passes only if
-read is not driven at the MCU's sample          failure                  the monitor fired
-above the fastest limit (clk_i at X / 2): the   mcu run 8, expected      as above
-drive starts before the MCU's release           failure
-setup/hold in clk_i periods: command and CS     unit, BFM limit timing   \-
-2 T after the fall, data 2 T after the rise,    (setup 1 ps, hold 2 T,
-read return (N + 2) T after the rise            return (N + 2) T)
-PROG width: accepted iff n >= W; the width      unit (directed widths    ``cov_short_w_minus_1``,
-table's bounds: accepted from (W + 1) T,        aligned to give          ``cov_accepted_at_w``
-ignored below (W - 2) T and recorded from 2 T   n = W - 1 and n = W, at
-                                                W T at random phase, at
-                                                (W - 2) T, (W + 1) T)
-==============================================  =======================  =====================
++------------------------------------------+-------------------------+-----------------------------+
+| limit                                    | test                    | cover point                 |
++==========================================+=========================+=============================+
+| slowest clk_i, r > max((N + D + 1) / 29, | unit run 1 and 6 (each  | ``cov_ratio_slow_read``,    |
+| (N + 2) / 9): at the limit every access  | set), mcu runs 1, 2     | ``cov_ratio_slow_update``   |
+| at the MCU's timing works                |                         | (unit env, mcu tb)          |
++------------------------------------------+-------------------------+-----------------------------+
+| fastest clk_i, r <= (N + D - 1) / 10     | unit run 2, mcu runs    | ``cov_ratio_fast_read``,    |
+|                                          | 4, 5                    | ``cov_ratio_fast_update``   |
++------------------------------------------+-------------------------+-----------------------------+
+| inside the band                          | unit runs 3..5, mcu     | ``cov_ratio_nominal_read``, |
+|                                          | runs 3, 6               | ``cov_ratio_random_read``   |
++------------------------------------------+-------------------------+-----------------------------+
+| below the slowest limit (clk_i at 2 X):  | mcu run 7, expected     | the run passes only if      |
+| the read is not driven at the MCU's      | failure                 | the monitor fired           |
+| sample                                   |                         |                             |
++------------------------------------------+-------------------------+-----------------------------+
+| above the fastest limit (clk_i at        | mcu run 8, expected     | as above                    |
+| X / 2): the drive starts before the      | failure                 |                             |
+| MCU's release                            |                         |                             |
++------------------------------------------+-------------------------+-----------------------------+
+| setup/hold in clk_i periods: command and | unit, BFM limit timing  | \-                          |
+| CS 2 T after the fall, data 2 T after    | (setup 1 ps, hold 2 T,  |                             |
+| the rise, read return (N + 2) T after    | return (N + 2) T)       |                             |
+| the rise                                 |                         |                             |
++------------------------------------------+-------------------------+-----------------------------+
+| PROG width: accepted iff n >= W; the     | unit (directed widths   | ``cov_short_w_minus_1``,    |
+| width table's bounds: accepted from      | aligned to give         | ``cov_accepted_at_w``       |
+| (W + 1) T, ignored below (W - 2) T and   | n = W - 1 and n = W, at |                             |
+| recorded from 2 T                        | W T at random phase, at |                             |
+|                                          | (W - 2) T, (W + 1) T)   |                             |
++------------------------------------------+-------------------------+-----------------------------+
 
 5. Bad input
 ============

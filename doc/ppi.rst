@@ -250,15 +250,18 @@ bit    name           meaning
 
 What it does depends on the role of the selected bit in the current mode (section 6):
 
-===========================  ====================================================
-role of the bit              effect of bit set/reset
-===========================  ====================================================
-free output                  the latch bit takes the value (the pad follows)
-free input                   none
-handshake input (STB, ACK)   the INTE flip-flop at that position takes the value
-handshake output (INTR,      none (the pin shows the handshake)
-IBF, OBF_N)
-===========================  ====================================================
++----------------------------+-----------------------------------------------------+
+| role of the bit            | effect of bit set/reset                             |
++============================+=====================================================+
+| free output                | the latch bit takes the value (the pad follows)     |
++----------------------------+-----------------------------------------------------+
+| free input                 | none                                                |
++----------------------------+-----------------------------------------------------+
+| handshake input (STB, ACK) | the INTE flip-flop at that position takes the value |
++----------------------------+-----------------------------------------------------+
+| handshake output (INTR,    | none (the pin shows the handshake)                  |
+| IBF, OBF_N)                |                                                     |
++----------------------------+-----------------------------------------------------+
 
 6. Modes, port C assignment and port access
 ===========================================
@@ -402,16 +405,20 @@ Minimum widths
 A level that lasts at least 2 T is seen for sure: one edge inside it takes it cleanly. A
 shorter level may be missed (nothing happens) or seen (it acts as a full pulse).
 
-===========================================  ==================================================
-pulse                                        minimum, clk_i periods
-===========================================  ==================================================
-STB low                                      2
-STB high between two strobes                 2
-ACK low (mode 1, and mode 2 for OBF)         2
-ACK high between two acknowledges            2
-ACKA low in mode 2 for the peripheral to     S + 2, plus the pad's clock-to-output time and the
-take the driven byte before ACKA rises       peripheral's setup
-===========================================  ==================================================
++------------------------------------------+----------------------------------------------------+
+| pulse                                    | minimum, clk_i periods                             |
++==========================================+====================================================+
+| STB low                                  | 2                                                  |
++------------------------------------------+----------------------------------------------------+
+| STB high between two strobes             | 2                                                  |
++------------------------------------------+----------------------------------------------------+
+| ACK low (mode 1, and mode 2 for OBF)     | 2                                                  |
++------------------------------------------+----------------------------------------------------+
+| ACK high between two acknowledges        | 2                                                  |
++------------------------------------------+----------------------------------------------------+
+| ACKA low in mode 2 for the peripheral to | S + 2, plus the pad's clock-to-output time and the |
+| take the driven byte before ACKA rises   | peripheral's setup                                 |
++------------------------------------------+----------------------------------------------------+
 
 The widths add no margin for pad and board skew or the flops' own setup and hold times.
 
@@ -630,23 +637,32 @@ P is the first-flop edge of the named pin change (section 7); "from the pin chan
 clk_i periods to the edge at which the output changes (+1 when the first flop resolves
 late). APB events count from the setup edge s of the transfer.
 
-=====================================  =====================  ================================
-event                                  output change at edge  latency
-=====================================  =====================  ================================
-STB fall to IBF high, latch loaded     P + S                  S < L <= S + 1 (+1)
-STB rise to INTR high (INTE 1, byte    P + S                  S < L <= S + 1 (+1)
-waiting)
-ACK fall to OBF_N high                 P + S                  S < L <= S + 1 (+1)
-ACK rise to INTR high (INTE 1, OBF 0)  P + S                  S < L <= S + 1 (+1)
-ACKA fall / rise to mode 2 drive on /  P + S                  S < L <= S + 1 (+1)
-off
-APB write to OBF_N low, INTR low,      s + 1 (access edge)    1 period after the setup edge
-new byte on ``pa_o`` / ``pb_o``
-APB read to IBF low, INTR low          s (setup edge)         0
-bit set/reset to pin, INTE, INTR       s + 1                  1
-mode set to pads and cleared state     s + 1                  1
-``irq_o``                              same edge as INTR      as INTR
-=====================================  =====================  ================================
++---------------------------------------+-----------------------+-------------------------------+
+| event                                 | output change at edge | latency                       |
++=======================================+=======================+===============================+
+| STB fall to IBF high, latch loaded    | P + S                 | S < L <= S + 1 (+1)           |
++---------------------------------------+-----------------------+-------------------------------+
+| STB rise to INTR high (INTE 1, byte   | P + S                 | S < L <= S + 1 (+1)           |
+| waiting)                              |                       |                               |
++---------------------------------------+-----------------------+-------------------------------+
+| ACK fall to OBF_N high                | P + S                 | S < L <= S + 1 (+1)           |
++---------------------------------------+-----------------------+-------------------------------+
+| ACK rise to INTR high (INTE 1, OBF 0) | P + S                 | S < L <= S + 1 (+1)           |
++---------------------------------------+-----------------------+-------------------------------+
+| ACKA fall / rise to mode 2 drive on / | P + S                 | S < L <= S + 1 (+1)           |
+| off                                   |                       |                               |
++---------------------------------------+-----------------------+-------------------------------+
+| APB write to OBF_N low, INTR low,     | s + 1 (access edge)   | 1 period after the setup edge |
+| new byte on ``pa_o`` / ``pb_o``       |                       |                               |
++---------------------------------------+-----------------------+-------------------------------+
+| APB read to IBF low, INTR low         | s (setup edge)        | 0                             |
++---------------------------------------+-----------------------+-------------------------------+
+| bit set/reset to pin, INTE, INTR      | s + 1                 | 1                             |
++---------------------------------------+-----------------------+-------------------------------+
+| mode set to pads and cleared state    | s + 1                 | 1                             |
++---------------------------------------+-----------------------+-------------------------------+
+| ``irq_o``                             | same edge as INTR     | as INTR                       |
++---------------------------------------+-----------------------+-------------------------------+
 
 12. Transfer rates
 ==================
@@ -695,41 +711,59 @@ setup edge A + 6 + S, next access edge A + 7 + S. Mode 2 output adds S to the AC
 13. Bad input
 =============
 
-=================================================  =================================================
-condition                                          behaviour
-=================================================  =================================================
-PORT_C write touching handshake bits               those bits (and free inputs) ignored, free
-                                                   outputs written, accepted; a read gives status
-bit set/reset of a handshake output or free input  nothing changes; accepted
-PORT_A / PORT_B write while the port is an input   ``pslverr_o``, nothing changes
-mode set during a handshake                        aborted at the access edge: flags, latches, INTE
-                                                   and OVR cleared, OBF_N pins high, IBF and INTR
-                                                   pins low; a strobe taken at that edge discarded
-STB falls again while IBF is 1 (byte unread)       latch overwritten with the new byte (as the
-                                                   original), IBF stays 1, INTR falls until STB
-                                                   rises; OVR_A / OVR_B set in STATUS; cleared by
-                                                   writing 1 to it, by a mode set or reset (a set
-                                                   at the same edge as the clearing write wins)
-STB fall taken at a read's setup edge              read returns the old byte, the new one stays
-                                                   with IBF 1, no OVR
-ACK fall taken at a port write's access edge       write wins: OBF stays 1 for the new byte
-port write while OBF is 1 (byte not taken)         byte replaced, OBF stays 1, not recorded
-ACK pulse with OBF 0                               nothing but INTR low while ACK is seen low; in
-                                                   mode 2 the latch is driven while ACKA is low
-STB or ACK pulse shorter than 2 T                  may be missed; if seen, a full pulse
-STB already low at a mode set                      no capture until it rises and falls again
-STB or ACK low when reset releases                 the synchronizers come up 1, so the pin is
-                                                   taken as a fall S + 1 edges after release; it
-                                                   acts only if a mode set using it came first
-data changing inside the setup/hold window         each bit may be taken old or new
-peripheral driving port A while ``pa_oe_o`` = 1    a pad conflict outside the block; the input
-(mode 2)                                           latch takes whatever ``pa_i`` shows
-unmapped or unaligned address                      ``pslverr_o``, read data 0, nothing changes
-write with ``pstrb_i`` not 1111 or nonzero         ``pslverr_o``, nothing changes
-reserved bits
-``reset_i`` mid-handshake                          reset state at once (section 2): pads released,
-                                                   flags and latches 0, CONTROL 9BH
-=================================================  =================================================
++----------------------------------------------+--------------------------------------------------+
+| condition                                    | behaviour                                        |
++==============================================+==================================================+
+| PORT_C write touching handshake bits         | those bits (and free inputs) ignored, free       |
+|                                              | outputs written, accepted; a read gives status   |
++----------------------------------------------+--------------------------------------------------+
+| bit set/reset of a handshake output or free  | nothing changes; accepted                        |
+| input                                        |                                                  |
++----------------------------------------------+--------------------------------------------------+
+| PORT_A / PORT_B write while the port is an   | ``pslverr_o``, nothing changes                   |
+| input                                        |                                                  |
++----------------------------------------------+--------------------------------------------------+
+| mode set during a handshake                  | aborted at the access edge: flags, latches, INTE |
+|                                              | and OVR cleared, OBF_N pins high, IBF and INTR   |
+|                                              | pins low; a strobe taken at that edge discarded  |
++----------------------------------------------+--------------------------------------------------+
+| STB falls again while IBF is 1 (byte unread) | latch overwritten with the new byte (as the      |
+|                                              | original), IBF stays 1, INTR falls until STB     |
+|                                              | rises; OVR_A / OVR_B set in STATUS; cleared by   |
+|                                              | writing 1 to it, by a mode set or reset (a set   |
+|                                              | at the same edge as the clearing write wins)     |
++----------------------------------------------+--------------------------------------------------+
+| STB fall taken at a read's setup edge        | read returns the old byte, the new one stays     |
+|                                              | with IBF 1, no OVR                               |
++----------------------------------------------+--------------------------------------------------+
+| ACK fall taken at a port write's access edge | write wins: OBF stays 1 for the new byte         |
++----------------------------------------------+--------------------------------------------------+
+| port write while OBF is 1 (byte not taken)   | byte replaced, OBF stays 1, not recorded         |
++----------------------------------------------+--------------------------------------------------+
+| ACK pulse with OBF 0                         | nothing but INTR low while ACK is seen low; in   |
+|                                              | mode 2 the latch is driven while ACKA is low     |
++----------------------------------------------+--------------------------------------------------+
+| STB or ACK pulse shorter than 2 T            | may be missed; if seen, a full pulse             |
++----------------------------------------------+--------------------------------------------------+
+| STB already low at a mode set                | no capture until it rises and falls again        |
++----------------------------------------------+--------------------------------------------------+
+| STB or ACK low when reset releases           | the synchronizers come up 1, so the pin is       |
+|                                              | taken as a fall S + 1 edges after release; it    |
+|                                              | acts only if a mode set using it came first      |
++----------------------------------------------+--------------------------------------------------+
+| data changing inside the setup/hold window   | each bit may be taken old or new                 |
++----------------------------------------------+--------------------------------------------------+
+| peripheral driving port A while              | a pad conflict outside the block; the input      |
+| ``pa_oe_o`` = 1 (mode 2)                     | latch takes whatever ``pa_i`` shows              |
++----------------------------------------------+--------------------------------------------------+
+| unmapped or unaligned address                | ``pslverr_o``, read data 0, nothing changes      |
++----------------------------------------------+--------------------------------------------------+
+| write with ``pstrb_i`` not 1111 or nonzero   | ``pslverr_o``, nothing changes                   |
+| reserved bits                                |                                                  |
++----------------------------------------------+--------------------------------------------------+
+| ``reset_i`` mid-handshake                    | reset state at once (section 2): pads released,  |
+|                                              | flags and latches 0, CONTROL 9BH                 |
++----------------------------------------------+--------------------------------------------------+
 
 14. Units
 =========

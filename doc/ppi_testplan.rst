@@ -97,75 +97,102 @@ against its source) and writes each output byte once the buffer is empty (handed
 3. Features
 ===========
 
-====================================================  ============================================  ==============================
-specification item                                    test and check                                cover point
-====================================================  ============================================  ==============================
-2: reset state (CONTROL 9BH, pads released, flags,    ``ppi_regs`` reset values (explicit);          ``cover_reset_busy``
-latches and APB outputs 0), release after S edges     every test: model compare from the first
-                                                      reset; ``ppi_mode1``/``ppi_mode2`` reset
-                                                      aborts (pads released 4 ps after reset_i)
-2: SYNC_STAGES 2..4                                   runs at S = 2, 3 and 4; formal at 2 and 3     \-
-3: pads per bit, ``pa_o``/``pb_o`` always the latch,  model compare every clock; formal               ``g_mode_word[*]``
-drive enables all equal                               ``port_a/b_drive``
-4: register map, unmapped and unaligned offsets       ``ppi_regs`` refusals and random traffic      ``g_refuse_write[1..2]``,
-                                                                                                    ``cover_read_unmapped``,
-                                                                                                    ``cover_read_unaligned``
-4: write checks (strobes, reserved bits, PORT_A/B in  ``ppi_regs`` per mode (explicit pslverr)      ``g_refuse_write[3..6]``
-input modes), refused writes change nothing           and refusals (registers and pads snapshot
-                                                      before and after); formal ``err_q``
-4: APB timing (answer at the setup edge, write at     APB checker every clock; model compare;       ``cover_read_a_clears``,
-the access edge, read side effect at setup)           ``ppi_timing`` APB latencies                  ``cover_read_b_clears``
-4: access phase whose setup edge fell in reset:       ``ppi_apb_reset`` reads and mode-set writes   ``cover_late_answer``
-answered at its second edge, pslverr, data 0,         (pready clock, pslverr, data 0, CONTROL 9BH
-changes nothing                                       after, explicit); APB checker
-                                                      ``late_answer_refused``; model compare;
-                                                      formal ``late_q``
-5: mode-set decode, bits 5 and 4 ignored in mode 2    all 128 words in ``ppi_regs``; mode 2 words   ``g_mode_word[0..127]``
-                                                      with random bits 5 and 4 in ``ppi_mode2``
-5: everything a mode set clears, even the same word   ``ppi_regs``; aborts in ``ppi_mode1/2``       ``cover_mode_set_busy``,
-                                                      (IBF, INTR low, OBF_N high, STATUS 0          ``cover_mode_set_discard``
-                                                      explicit); formal ``*_mode_set``
-5: CONTROL reads the last mode-set word               ``ppi_regs`` explicit after every word;       \-
-                                                      formal ``control_reads_last_word``
-5: bit set/reset by role (free output, free input,    ``ppi_regs``: 16 words in every one of the    ``g_bsr[0..15]``,
-STB/ACK INTE, status output)                          128 modes, PORT_C read after each             ``g_bsr_role[0..23]``
-6: port C roles of group A (4 rows) and B (3 rows)    model compare of ``pc_o``/``pc_oe_o`` in      ``g_mode_word[*]``
-                                                      every mode; explicit ``pc_oe_o`` per mode
-6: INTE positions, reachable only as STB/ACK          ``ppi_regs`` bit set/reset; formal INTE       ``g_bsr_role[16..18]``
-                                                      shadow
-6: reads per register and mode, port C per bit        model compare of every read; mode 0 pins      ``cover_read_a_clears``
-                                                      held and read exactly (explicit)
-6: writes per register and mode                       ``ppi_regs``; PORT_C writes in every mode     \-
-7: take edge P + S, seen level                        model synchronizers; ``ppi_timing``           \-
-                                                      latencies
-7: setup 0 / hold 2 at the limits                     ``ppi_timing`` data window (explicit byte);   ``cover_in_load_a/_b``
-                                                      ``TIMING_MIN`` sources
-7: minimum widths 2 T, ACKA S + 2 in mode 2           ``TIMING_MIN`` and ``TIMING_CLOCKED``         \-
-                                                      peripherals; ``ppi_rate``
-7: mode 2 drive window                                ``ppi_mode2`` window limits with the pad      ``cover_drive_on``,
-                                                      conflict check on; ``ppi_timing`` latencies   ``cover_drive_off``
-8: input state machine (IDLE, STROBED, FULL), its     ``ppi_mode1``/``ppi_mode2`` (model, end-to-   ``cover_in_load_a/_b``,
-four priorities                                       end bytes); ``ppi_timing`` races; formal      ``cover_in_full_a/_b``,
-                                                      ``ibf_*``                                     ``cover_in_read_full_a/_b``,
-                                                                                                    ``cover_in_read_strobed_a/_b``
-8: read in STROBED, rise then changes nothing         ``ppi_timing`` read_in_strobed (explicit)     ``cover_in_read_strobed_a/_b``
-8: output state machine (EMPTY, FULL), priorities     ``ppi_mode1``/``ppi_mode2``; ``ppi_timing``   ``cover_out_fill_a/_b``,
-                                                      race; formal ``obf_*``                        ``cover_out_take_a/_b``,
-                                                                                                    ``cover_out_replace_a/_b``
-9: mode 2 halves independent, one INTRA               ``ppi_mode2`` input and output interleaved    ``cover_mode2_in_full``,
-                                                                                                    ``cover_mode2_out_take``,
-                                                                                                    ``cover_mode2_intr_rise``
-9: ACK-gated drive, also with OBF 0 and at a mode     ``ppi_mode2`` drive_directed (explicit);      ``cover_drive_empty``,
-set with ACKA low                                     formal ``mode2_*``                            ``cover_mode_set_acka_low``
-9, 13: input latch takes ``pa_i`` whatever drives     ``ppi_mode2`` conflict_directed (explicit     \-
-                                                      latch = AND of both drivers)
-10: INTR per mode, irq_o = INTRA or INTRB             model compare; interrupt-driven rounds;       ``cover_intr_rise_a/_b``
-                                                      formal ``intr*_needs_inte``,
-                                                      ``irq_is_intra_or_intrb``
-10: INTE set with the condition true raises INTR at   ``ppi_timing`` (INTE set to INTR at s + 1);   \-
-once                                                  ``ppi_rate`` output rounds start that way
-every group mode pair in strobed operation            ``ppi_mode1``, ``ppi_mode2``                  ``g_mode_pair[1..11]``
-====================================================  ============================================  ==============================
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| specification item                              | test and check                              | cover point                    |
++=================================================+=============================================+================================+
+| 2: reset state (CONTROL 9BH, pads released,     | ``ppi_regs`` reset values (explicit);       | ``cover_reset_busy``           |
+| flags, latches and APB outputs 0), release      | every test: model compare from the first    |                                |
+| after S edges                                   | reset; ``ppi_mode1``/``ppi_mode2`` reset    |                                |
+|                                                 | aborts (pads released 4 ps after reset_i)   |                                |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 2: SYNC_STAGES 2..4                             | runs at S = 2, 3 and 4; formal at 2 and 3   | \-                             |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 3: pads per bit, ``pa_o``/``pb_o`` always the   | model compare every clock; formal           | ``g_mode_word[*]``             |
+| latch, drive enables all equal                  | ``port_a/b_drive``                          |                                |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 4: register map, unmapped and unaligned offsets | ``ppi_regs`` refusals and random traffic    | ``g_refuse_write[1..2]``,      |
+|                                                 |                                             | ``cover_read_unmapped``,       |
+|                                                 |                                             | ``cover_read_unaligned``       |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 4: write checks (strobes, reserved bits,        | ``ppi_regs`` per mode (explicit pslverr)    | ``g_refuse_write[3..6]``       |
+| PORT_A/B in input modes), refused writes change | and refusals (registers and pads snapshot   |                                |
+| nothing                                         | before and after); formal ``err_q``         |                                |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 4: APB timing (answer at the setup edge, write  | APB checker every clock; model compare;     | ``cover_read_a_clears``,       |
+| at the access edge, read side effect at setup)  | ``ppi_timing`` APB latencies                | ``cover_read_b_clears``        |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 4: access phase whose setup edge fell in reset: | ``ppi_apb_reset`` reads and mode-set writes | ``cover_late_answer``          |
+| answered at its second edge, pslverr, data 0,   | (pready clock, pslverr, data 0, CONTROL 9BH |                                |
+| changes nothing                                 | after, explicit); APB checker               |                                |
+|                                                 | ``late_answer_refused``; model compare;     |                                |
+|                                                 | formal ``late_q``                           |                                |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 5: mode-set decode, bits 5 and 4 ignored in     | all 128 words in ``ppi_regs``; mode 2 words | ``g_mode_word[0..127]``        |
+| mode 2                                          | with random bits 5 and 4 in ``ppi_mode2``   |                                |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 5: everything a mode set clears, even the same  | ``ppi_regs``; aborts in ``ppi_mode1/2``     | ``cover_mode_set_busy``,       |
+| word                                            | (IBF, INTR low, OBF_N high, STATUS 0        | ``cover_mode_set_discard``     |
+|                                                 | explicit); formal ``*_mode_set``            |                                |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 5: CONTROL reads the last mode-set word         | ``ppi_regs`` explicit after every word;     | \-                             |
+|                                                 | formal ``control_reads_last_word``          |                                |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 5: bit set/reset by role (free output, free     | ``ppi_regs``: 16 words in every one of the  | ``g_bsr[0..15]``,              |
+| input, STB/ACK INTE, status output)             | 128 modes, PORT_C read after each           | ``g_bsr_role[0..23]``          |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 6: port C roles of group A (4 rows) and B (3    | model compare of ``pc_o``/``pc_oe_o`` in    | ``g_mode_word[*]``             |
+| rows)                                           | every mode; explicit ``pc_oe_o`` per mode   |                                |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 6: INTE positions, reachable only as STB/ACK    | ``ppi_regs`` bit set/reset; formal INTE     | ``g_bsr_role[16..18]``         |
+|                                                 | shadow                                      |                                |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 6: reads per register and mode, port C per bit  | model compare of every read; mode 0 pins    | ``cover_read_a_clears``        |
+|                                                 | held and read exactly (explicit)            |                                |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 6: writes per register and mode                 | ``ppi_regs``; PORT_C writes in every mode   | \-                             |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 7: take edge P + S, seen level                  | model synchronizers; ``ppi_timing``         | \-                             |
+|                                                 | latencies                                   |                                |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 7: setup 0 / hold 2 at the limits               | ``ppi_timing`` data window (explicit byte); | ``cover_in_load_a/_b``         |
+|                                                 | ``TIMING_MIN`` sources                      |                                |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 7: minimum widths 2 T, ACKA S + 2 in mode 2     | ``TIMING_MIN`` and ``TIMING_CLOCKED``       | \-                             |
+|                                                 | peripherals; ``ppi_rate``                   |                                |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 7: mode 2 drive window                          | ``ppi_mode2`` window limits with the pad    | ``cover_drive_on``,            |
+|                                                 | conflict check on; ``ppi_timing`` latencies | ``cover_drive_off``            |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 8: input state machine (IDLE, STROBED, FULL),   | ``ppi_mode1``/``ppi_mode2`` (model, end-to- | ``cover_in_load_a/_b``,        |
+| its four priorities                             | end bytes); ``ppi_timing`` races; formal    | ``cover_in_full_a/_b``,        |
+|                                                 | ``ibf_*``                                   | ``cover_in_read_full_a/_b``,   |
+|                                                 |                                             | ``cover_in_read_strobed_a/_b`` |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 8: read in STROBED, rise then changes nothing   | ``ppi_timing`` read_in_strobed (explicit)   | ``cover_in_read_strobed_a/_b`` |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 8: output state machine (EMPTY, FULL),          | ``ppi_mode1``/``ppi_mode2``; ``ppi_timing`` | ``cover_out_fill_a/_b``,       |
+| priorities                                      | race; formal ``obf_*``                      | ``cover_out_take_a/_b``,       |
+|                                                 |                                             | ``cover_out_replace_a/_b``     |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 9: mode 2 halves independent, one INTRA         | ``ppi_mode2`` input and output interleaved  | ``cover_mode2_in_full``,       |
+|                                                 |                                             | ``cover_mode2_out_take``,      |
+|                                                 |                                             | ``cover_mode2_intr_rise``      |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 9: ACK-gated drive, also with OBF 0 and at a    | ``ppi_mode2`` drive_directed (explicit);    | ``cover_drive_empty``,         |
+| mode set with ACKA low                          | formal ``mode2_*``                          | ``cover_mode_set_acka_low``    |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 9, 13: input latch takes ``pa_i`` whatever      | ``ppi_mode2`` conflict_directed (explicit   | \-                             |
+| drives                                          | latch = AND of both drivers)                |                                |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 10: INTR per mode, irq_o = INTRA or INTRB       | model compare; interrupt-driven rounds;     | ``cover_intr_rise_a/_b``       |
+|                                                 | formal ``intr*_needs_inte``,                |                                |
+|                                                 | ``irq_is_intra_or_intrb``                   |                                |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| 10: INTE set with the condition true raises     | ``ppi_timing`` (INTE set to INTR at s + 1); | \-                             |
+| INTR at once                                    | ``ppi_rate`` output rounds start that way   |                                |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
+| every group mode pair in strobed operation      | ``ppi_mode1``, ``ppi_mode2``                | ``g_mode_pair[1..11]``         |
++-------------------------------------------------+---------------------------------------------+--------------------------------+
 
 4. Latencies (section 11)
 =========================
@@ -175,20 +202,28 @@ the next edge): the output must change at edge P + S exactly and the time from t
 more than S and at most S + 1 periods. APB latencies are counted from the transfer's setup edge
 s. Both ports for the strobe and acknowledge rows; 100 rounds at S = 2 and at S = 3.
 
-=====================================  ===================================  ====================
-event                                  check                                result
-=====================================  ===================================  ====================
-STB fall to IBF high, latch loaded     edge P + S; latch read back          pass
-STB rise to INTR high (INTE 1)         edge P + S, ``irq_o`` the same edge  pass
-ACK fall to OBF_N high                 edge P + S                           pass
-ACK rise to INTR high (INTE 1, OBF 0)  edge P + S, ``irq_o`` the same edge  pass
-ACKA fall / rise to mode 2 drive       edge P + S each                      pass
-APB write to OBF_N low, INTR low,      s + 1                                pass
-byte on the port
-APB read to IBF, INTR, irq_o low       s                                    pass
-bit set/reset to pin, INTE to INTR     s + 1                                pass
-mode set to pads                       s + 1                                pass
-=====================================  ===================================  ====================
++---------------------------------------+-------------------------------------+--------+
+| event                                 | check                               | result |
++=======================================+=====================================+========+
+| STB fall to IBF high, latch loaded    | edge P + S; latch read back         | pass   |
++---------------------------------------+-------------------------------------+--------+
+| STB rise to INTR high (INTE 1)        | edge P + S, ``irq_o`` the same edge | pass   |
++---------------------------------------+-------------------------------------+--------+
+| ACK fall to OBF_N high                | edge P + S                          | pass   |
++---------------------------------------+-------------------------------------+--------+
+| ACK rise to INTR high (INTE 1, OBF 0) | edge P + S, ``irq_o`` the same edge | pass   |
++---------------------------------------+-------------------------------------+--------+
+| ACKA fall / rise to mode 2 drive      | edge P + S each                     | pass   |
++---------------------------------------+-------------------------------------+--------+
+| APB write to OBF_N low, INTR low,     | s + 1                               | pass   |
+| byte on the port                      |                                     |        |
++---------------------------------------+-------------------------------------+--------+
+| APB read to IBF, INTR, irq_o low      | s                                   | pass   |
++---------------------------------------+-------------------------------------+--------+
+| bit set/reset to pin, INTE to INTR    | s + 1                               | pass   |
++---------------------------------------+-------------------------------------+--------+
+| mode set to pads                      | s + 1                               | pass   |
++---------------------------------------+-------------------------------------+--------+
 
 5. Rates (section 12)
 =====================
@@ -218,39 +253,55 @@ Every measured figure equals its formula (M/s at 300 MHz). The run prints one li
 6. Bad input (section 13)
 =========================
 
-==================================================  =========================================  =============================
-condition                                           test and check                             cover point
-==================================================  =========================================  =============================
-PORT_C write touching handshake bits                ``ppi_regs`` (every mode), bystander       \-
-                                                    writes in ``ppi_mode1/2``; model
-bit set/reset of a handshake output or free input   ``ppi_regs``, all 16 words in every mode   ``g_bsr_role[*]``
-PORT_A / PORT_B write while the port is an input    ``ppi_regs`` explicit pslverr and          ``g_refuse_write[5..6]``
-                                                    snapshot; bystander writes in rounds
-mode set during a handshake                         400 abort rounds per run in ``ppi_mode1``  ``cover_mode_set_busy``,
-                                                    and ``ppi_mode2`` (pins, STATUS explicit)  ``cover_mode_set_discard``
-STB falls again while IBF is 1: overwrite, OVR,     ``ppi_mode1`` overwrite_directed           ``cover_overrun_a/_b``,
-clear by write 1, set wins over the clearing write  (explicit), free-running rounds;           ``cover_ovr_w1c_race_a/_b``,
-                                                    ``ppi_timing`` race_ovr_at_w1c             ``cover_status_w1c``
-STB fall taken at a read's setup edge               ``ppi_timing`` race_read_at_take (old      ``cover_read_take_race_a/_b``
-                                                    byte returned, IBF kept, no OVR, new byte
-                                                    read next)
-ACK fall taken at a port write's access edge        ``ppi_timing`` race_write_at_ack           ``cover_write_ack_race_a/_b``
-port write while OBF is 1                           ``ppi_timing``; polled rounds              ``cover_out_replace_a/_b``
-ACK pulse with OBF 0 (INTR low; mode 2 drive)       ``ppi_timing`` ack_with_empty_buffer;      ``cover_ack_empty_a/_b``,
-                                                    ``ppi_mode2`` drive_directed               ``cover_drive_empty``
-STB or ACK pulse shorter than 2 T                   ``TIMING_GLITCH`` rounds (model decides    \-
-                                                    each pulse)
-STB already low at a mode set                       ``ppi_timing`` stb_low_at_mode_set         ``cover_mode_set_stb_low``
-STB or ACK low when reset releases                  ``ppi_timing`` stb_low_at_reset            \-
-data changing inside the setup/hold window          random sources change data after their     \-
-                                                    hold; ``TIMING_GLITCH`` (model)
-peripheral driving port A while ``pa_oe_o`` = 1     ``ppi_mode2`` conflict_directed            \-
-unmapped or unaligned address                       ``ppi_regs`` (pslverr, data 0, snapshot)   ``cover_read_unmapped``,
-                                                                                               ``cover_read_unaligned``
-write with bad strobes or reserved bits             ``ppi_regs``                               ``g_refuse_write[3..4]``
-``reset_i`` mid-handshake                           abort rounds with reset (pads released at  ``cover_reset_busy``
-                                                    once, CONTROL 9BH after)
-==================================================  =========================================  =============================
++----------------------------------------------------+-------------------------------------------+-------------------------------+
+| condition                                          | test and check                            | cover point                   |
++====================================================+===========================================+===============================+
+| PORT_C write touching handshake bits               | ``ppi_regs`` (every mode), bystander      | \-                            |
+|                                                    | writes in ``ppi_mode1/2``; model          |                               |
++----------------------------------------------------+-------------------------------------------+-------------------------------+
+| bit set/reset of a handshake output or free input  | ``ppi_regs``, all 16 words in every mode  | ``g_bsr_role[*]``             |
++----------------------------------------------------+-------------------------------------------+-------------------------------+
+| PORT_A / PORT_B write while the port is an input   | ``ppi_regs`` explicit pslverr and         | ``g_refuse_write[5..6]``      |
+|                                                    | snapshot; bystander writes in rounds      |                               |
++----------------------------------------------------+-------------------------------------------+-------------------------------+
+| mode set during a handshake                        | 400 abort rounds per run in ``ppi_mode1`` | ``cover_mode_set_busy``,      |
+|                                                    | and ``ppi_mode2`` (pins, STATUS explicit) | ``cover_mode_set_discard``    |
++----------------------------------------------------+-------------------------------------------+-------------------------------+
+| STB falls again while IBF is 1: overwrite, OVR,    | ``ppi_mode1`` overwrite_directed          | ``cover_overrun_a/_b``,       |
+| clear by write 1, set wins over the clearing write | (explicit), free-running rounds;          | ``cover_ovr_w1c_race_a/_b``,  |
+|                                                    | ``ppi_timing`` race_ovr_at_w1c            | ``cover_status_w1c``          |
++----------------------------------------------------+-------------------------------------------+-------------------------------+
+| STB fall taken at a read's setup edge              | ``ppi_timing`` race_read_at_take (old     | ``cover_read_take_race_a/_b`` |
+|                                                    | byte returned, IBF kept, no OVR, new byte |                               |
+|                                                    | read next)                                |                               |
++----------------------------------------------------+-------------------------------------------+-------------------------------+
+| ACK fall taken at a port write's access edge       | ``ppi_timing`` race_write_at_ack          | ``cover_write_ack_race_a/_b`` |
++----------------------------------------------------+-------------------------------------------+-------------------------------+
+| port write while OBF is 1                          | ``ppi_timing``; polled rounds             | ``cover_out_replace_a/_b``    |
++----------------------------------------------------+-------------------------------------------+-------------------------------+
+| ACK pulse with OBF 0 (INTR low; mode 2 drive)      | ``ppi_timing`` ack_with_empty_buffer;     | ``cover_ack_empty_a/_b``,     |
+|                                                    | ``ppi_mode2`` drive_directed              | ``cover_drive_empty``         |
++----------------------------------------------------+-------------------------------------------+-------------------------------+
+| STB or ACK pulse shorter than 2 T                  | ``TIMING_GLITCH`` rounds (model decides   | \-                            |
+|                                                    | each pulse)                               |                               |
++----------------------------------------------------+-------------------------------------------+-------------------------------+
+| STB already low at a mode set                      | ``ppi_timing`` stb_low_at_mode_set        | ``cover_mode_set_stb_low``    |
++----------------------------------------------------+-------------------------------------------+-------------------------------+
+| STB or ACK low when reset releases                 | ``ppi_timing`` stb_low_at_reset           | \-                            |
++----------------------------------------------------+-------------------------------------------+-------------------------------+
+| data changing inside the setup/hold window         | random sources change data after their    | \-                            |
+|                                                    | hold; ``TIMING_GLITCH`` (model)           |                               |
++----------------------------------------------------+-------------------------------------------+-------------------------------+
+| peripheral driving port A while ``pa_oe_o`` = 1    | ``ppi_mode2`` conflict_directed           | \-                            |
++----------------------------------------------------+-------------------------------------------+-------------------------------+
+| unmapped or unaligned address                      | ``ppi_regs`` (pslverr, data 0, snapshot)  | ``cover_read_unmapped``,      |
+|                                                    |                                           | ``cover_read_unaligned``      |
++----------------------------------------------------+-------------------------------------------+-------------------------------+
+| write with bad strobes or reserved bits            | ``ppi_regs``                              | ``g_refuse_write[3..4]``      |
++----------------------------------------------------+-------------------------------------------+-------------------------------+
+| ``reset_i`` mid-handshake                          | abort rounds with reset (pads released at | ``cover_reset_busy``          |
+|                                                    | once, CONTROL 9BH after)                  |                               |
++----------------------------------------------------+-------------------------------------------+-------------------------------+
 
 7. Formal properties
 ====================

@@ -92,21 +92,28 @@ like any other sample.
 Notation: edges are clk_i rising edges; "before an edge" means the value just before it. A
 scan starts at edge A. SET = SETTLE, P = SCAN_PERIOD, D = DEBOUNCE (the active set, section 5).
 
-=====================================  =====================================================
-edge                                   what happens
-=====================================  =====================================================
-A + r x SET (r = 0..ROWS-1)            row r becomes the driven row
-A + (r+1) x SET, the *capture edge*    the first synchronizer flop of every column takes
-K_r of row r                           ``sense_i``: these are row r's samples; row r+1
-                                       becomes the driven row (after the last row: none)
-K_r + S                                row r's samples, out of the synchronizers, enter the
-                                       row buffer
-K_r + S + 1 + c (c = 0..COLS-1)        line (r, c): its state is read from the memory
-K_r + S + 2 + c                        line (r, c): new state written, STATE bit updated
-K_r + S + 3 + c                        line (r, c): its event, if any, offered to the FIFO
-A + T_busy - 1, the *done edge*        last line's event offered; IRQ_STATUS.SCAN_DONE sets
-A + max(P, T_busy)                     next scan start (while enabled)
-=====================================  =====================================================
++-------------------------------------+------------------------------------------------------+
+| edge                                | what happens                                         |
++=====================================+======================================================+
+| A + r x SET (r = 0..ROWS-1)         | row r becomes the driven row                         |
++-------------------------------------+------------------------------------------------------+
+| A + (r+1) x SET, the *capture edge* | the first synchronizer flop of every column takes    |
+| K_r of row r                        | ``sense_i``: these are row r's samples; row r+1      |
+|                                     | becomes the driven row (after the last row: none)    |
++-------------------------------------+------------------------------------------------------+
+| K_r + S                             | row r's samples, out of the synchronizers, enter the |
+|                                     | row buffer                                           |
++-------------------------------------+------------------------------------------------------+
+| K_r + S + 1 + c (c = 0..COLS-1)     | line (r, c): its state is read from the memory       |
++-------------------------------------+------------------------------------------------------+
+| K_r + S + 2 + c                     | line (r, c): new state written, STATE bit updated    |
++-------------------------------------+------------------------------------------------------+
+| K_r + S + 3 + c                     | line (r, c): its event, if any, offered to the FIFO  |
++-------------------------------------+------------------------------------------------------+
+| A + T_busy - 1, the *done edge*     | last line's event offered; IRQ_STATUS.SCAN_DONE sets |
++-------------------------------------+------------------------------------------------------+
+| A + max(P, T_busy)                  | next scan start (while enabled)                      |
++-------------------------------------+------------------------------------------------------+
 
 ::
 
@@ -253,26 +260,36 @@ Reset values in hexadecimal. Access: RW, RO, W1C (write one to clear), S (shadow
 Reserved bits read 0; a write with any reserved bit set is refused. W = ceil(N / 32) is the
 number of MASK and STATE words (2 at the defaults).
 
-=============  ============  ======  ==================================================  ========
-offset         register      access  fields                                              reset
-=============  ============  ======  ==================================================  ========
-00H            CTRL          RW, S   [0] ENABLE; an accepted write commits               00000000
-04H            STATUS        RO      [0] RUNNING (active ENABLE), [1] CFG_PENDING,       00000004
-                                     [2] INIT (state memory being cleared),
-                                     [3] SCANNING (from a scan start to its done edge)
-08H            IRQ_STATUS    W1C     [0] EVENT (a beat written), [1] DROP (a beat        00000000
-                                     dropped), [2] SCAN_DONE (a done edge passed)
-0CH            IRQ_EN        RW      [2:0] one enable per IRQ_STATUS bit                 00000000
-10H            SCAN_PERIOD   RW, S   [23:0] P, clk_i periods                             00010000
-14H            SETTLE        RW, S   [15:0] SETTLE, clk_i periods                        00000040
-18H            DEBOUNCE      RW, S   [4:0] D, scans                                      00000004
-1CH            SCAN_COUNT    RO      [15:0] scans started since reset                    00000000
-20H            EVT_DROPS     RO      [15:0] beats dropped since reset, saturating        00000000
-40H + 4w       MASKw         RW, S   bit b: 1 = no events for line 32w + b               00000000
-(w < W)                              (bits of lines >= N reserved)
-60H + 4w       STATEw        RO      bit b: debounced level of line 32w + b              lines < N
-(w < W)                              (bits of lines >= N read 0)                         set to 1
-=============  ============  ======  ==================================================  ========
++----------+-------------+--------+---------------------------------------------------+-----------+
+| offset   | register    | access | fields                                            | reset     |
++==========+=============+========+===================================================+===========+
+| 00H      | CTRL        | RW, S  | [0] ENABLE; an accepted write commits             | 00000000  |
++----------+-------------+--------+---------------------------------------------------+-----------+
+| 04H      | STATUS      | RO     | [0] RUNNING (active ENABLE), [1] CFG_PENDING,     | 00000004  |
+|          |             |        | [2] INIT (state memory being cleared),            |           |
+|          |             |        | [3] SCANNING (from a scan start to its done edge) |           |
++----------+-------------+--------+---------------------------------------------------+-----------+
+| 08H      | IRQ_STATUS  | W1C    | [0] EVENT (a beat written), [1] DROP (a beat      | 00000000  |
+|          |             |        | dropped), [2] SCAN_DONE (a done edge passed)      |           |
++----------+-------------+--------+---------------------------------------------------+-----------+
+| 0CH      | IRQ_EN      | RW     | [2:0] one enable per IRQ_STATUS bit               | 00000000  |
++----------+-------------+--------+---------------------------------------------------+-----------+
+| 10H      | SCAN_PERIOD | RW, S  | [23:0] P, clk_i periods                           | 00010000  |
++----------+-------------+--------+---------------------------------------------------+-----------+
+| 14H      | SETTLE      | RW, S  | [15:0] SETTLE, clk_i periods                      | 00000040  |
++----------+-------------+--------+---------------------------------------------------+-----------+
+| 18H      | DEBOUNCE    | RW, S  | [4:0] D, scans                                    | 00000004  |
++----------+-------------+--------+---------------------------------------------------+-----------+
+| 1CH      | SCAN_COUNT  | RO     | [15:0] scans started since reset                  | 00000000  |
++----------+-------------+--------+---------------------------------------------------+-----------+
+| 20H      | EVT_DROPS   | RO     | [15:0] beats dropped since reset, saturating      | 00000000  |
++----------+-------------+--------+---------------------------------------------------+-----------+
+| 40H + 4w | MASKw       | RW, S  | bit b: 1 = no events for line 32w + b             | 00000000  |
+| (w < W)  |             |        | (bits of lines >= N reserved)                     |           |
++----------+-------------+--------+---------------------------------------------------+-----------+
+| 60H + 4w | STATEw      | RO     | bit b: debounced level of line 32w + b            | lines < N |
+| (w < W)  |             |        | (bits of lines >= N read 0)                       | set to 1  |
++----------+-------------+--------+---------------------------------------------------+-----------+
 
 Every other offset (including MASKw and STATEw with w >= W) is unmapped. Reading a shadow
 register returns the shadow value; STATUS.RUNNING shows the active ENABLE. IRQ_EN and
@@ -280,20 +297,25 @@ IRQ_STATUS act at once and are not part of the shadow set.
 
 Write checks (a failed check refuses the write: ``pslverr_o``, nothing changes):
 
-==============  ==================================================================
-register        accepted values
-==============  ==================================================================
-any write       ``pstrb_i = 1111``; reserved bits 0
-CTRL, shadow    CFG_PENDING = 0
-registers
-SCAN_PERIOD     any 24-bit value (below T_busy the period is T_busy)
-SETTLE          COLS..65535
-DEBOUNCE        1..31
-STATUS,         read only: every write refused
-SCAN_COUNT,
-EVT_DROPS,
-STATEw
-==============  ==================================================================
++--------------+------------------------------------------------------+
+| register     | accepted values                                      |
++==============+======================================================+
+| any write    | ``pstrb_i = 1111``; reserved bits 0                  |
++--------------+------------------------------------------------------+
+| CTRL, shadow | CFG_PENDING = 0                                      |
+| registers    |                                                      |
++--------------+------------------------------------------------------+
+| SCAN_PERIOD  | any 24-bit value (below T_busy the period is T_busy) |
++--------------+------------------------------------------------------+
+| SETTLE       | COLS..65535                                          |
++--------------+------------------------------------------------------+
+| DEBOUNCE     | 1..31                                                |
++--------------+------------------------------------------------------+
+| STATUS,      | read only: every write refused                       |
+| SCAN_COUNT,  |                                                      |
+| EVT_DROPS,   |                                                      |
+| STATEw       |                                                      |
++--------------+------------------------------------------------------+
 
 A write of 1 to an IRQ_STATUS bit clears it unless the same edge sets it (set wins).
 
@@ -325,30 +347,43 @@ so the access phase lasts two or three clocks and never hangs.
 8. Bad input
 ============
 
-=============================================  ==============================================
-condition                                      behaviour
-=============================================  ==============================================
-unmapped or unaligned address                  ``pslverr_o``, read data 0, nothing changes
-write to a read-only register                  ``pslverr_o``, nothing changes
-access phase without a setup edge taken        ``pslverr_o`` late (APB timing), nothing changes
-write with ``pstrb_i`` not 1111                ``pslverr_o``, nothing changes
-nonzero reserved bits (SCAN_PERIOD[31:24],     ``pslverr_o``, nothing changes
-MASK bits of absent lines, ...)
-SETTLE < COLS, DEBOUNCE = 0 or > 31            ``pslverr_o``, the shadow keeps its value
-CTRL or shadow write while CFG_PENDING = 1     ``pslverr_o``, nothing changes
-SCAN_PERIOD below T_busy                       accepted; scans run back to back, T_p = T_busy
-configuration written mid-scan                 shadow only; applied at the next scan start
-                                               after a commit
-FIFO full                                      beat dropped, DROP and EVT_DROPS, overflow = 1
-                                               on the next beat written; scanning goes on
-``evt_ready_i`` low for a long time            FIFO fills, later changes are dropped; the
-                                               STATE bits stay exact
-``sense_i`` changing after a capture edge      no effect on that scan: the samples are taken
-                                               at the capture edge
-contact bouncing                               runs shorter than D scans never reported
-``reset_i`` mid-scan                           rows released at once, FIFO empty, registers
-                                               at reset values, state memory cleared again
-=============================================  ==============================================
++--------------------------------------------+--------------------------------------------------+
+| condition                                  | behaviour                                        |
++============================================+==================================================+
+| unmapped or unaligned address              | ``pslverr_o``, read data 0, nothing changes      |
++--------------------------------------------+--------------------------------------------------+
+| write to a read-only register              | ``pslverr_o``, nothing changes                   |
++--------------------------------------------+--------------------------------------------------+
+| access phase without a setup edge taken    | ``pslverr_o`` late (APB timing), nothing changes |
++--------------------------------------------+--------------------------------------------------+
+| write with ``pstrb_i`` not 1111            | ``pslverr_o``, nothing changes                   |
++--------------------------------------------+--------------------------------------------------+
+| nonzero reserved bits (SCAN_PERIOD[31:24], | ``pslverr_o``, nothing changes                   |
+| MASK bits of absent lines, ...)            |                                                  |
++--------------------------------------------+--------------------------------------------------+
+| SETTLE < COLS, DEBOUNCE = 0 or > 31        | ``pslverr_o``, the shadow keeps its value        |
++--------------------------------------------+--------------------------------------------------+
+| CTRL or shadow write while CFG_PENDING = 1 | ``pslverr_o``, nothing changes                   |
++--------------------------------------------+--------------------------------------------------+
+| SCAN_PERIOD below T_busy                   | accepted; scans run back to back, T_p = T_busy   |
++--------------------------------------------+--------------------------------------------------+
+| configuration written mid-scan             | shadow only; applied at the next scan start      |
+|                                            | after a commit                                   |
++--------------------------------------------+--------------------------------------------------+
+| FIFO full                                  | beat dropped, DROP and EVT_DROPS, overflow = 1   |
+|                                            | on the next beat written; scanning goes on       |
++--------------------------------------------+--------------------------------------------------+
+| ``evt_ready_i`` low for a long time        | FIFO fills, later changes are dropped; the       |
+|                                            | STATE bits stay exact                            |
++--------------------------------------------+--------------------------------------------------+
+| ``sense_i`` changing after a capture edge  | no effect on that scan: the samples are taken    |
+|                                            | at the capture edge                              |
++--------------------------------------------+--------------------------------------------------+
+| contact bouncing                           | runs shorter than D scans never reported         |
++--------------------------------------------+--------------------------------------------------+
+| ``reset_i`` mid-scan                       | rows released at once, FIFO empty, registers     |
+|                                            | at reset values, state memory cleared again      |
++--------------------------------------------+--------------------------------------------------+
 
 9. Units
 ========

@@ -62,67 +62,93 @@ phase with no answer standing, its setup edge in reset.
 3. Features
 ===========
 
-=============================================  ===========================================  ===========================
-specification item                             test (bench task) and check                  cover point
-=============================================  ===========================================  ===========================
-3: one row driven low at a time, none outside  every cycle (model compare, harness SVA       \-
-a scan, disabled or in reset                   ``one_row_at_most``); ``reset_mid_scan``
-3: columns synchronized, levels 1 open/0       every change, model compare                  ``cover_written``
-closed
-4: scan timing table (row edges, capture,      model compare of rows and each event's edge  ``cover_done``
-read/write/offer, done edge)
-4: T_busy and T_p = max(P, T_busy)             ``period_test`` (reset values: 65,536;       ``cover_back_to_back_scans``
-                                               P above, below and equal to T_busy), random
-                                               periods; every measured period checked
-4: debounce rule, three rows                   ``run_length_test``, ``every_line_test``,    ``cover_written``
-                                               ``bounce_test``, random
-4: D - 1 scans never reported, D reported      ``run_length_test`` at D = 1, 3, 5: a level  \-
-once                                           held exactly D - 1 and D scans
-4: D lowered while counts run                  ``config_change_test`` (D 8 -> 3 with a      ``cover_count_lowered``
-                                               count of 5)
-4: reset state {1, 0}, STATE all 1             ``reset_values`` after every reset           \-
-4: detection latency                           ``every_line_test`` at D = 1 and 3: every    \-
-                                               line closed and opened once, clean; each
-                                               event's latency from the contact change
-5: shadow set, commit, CFG_PENDING freeze      ``register_access``, ``period_test``         ``cover_refuse_pending``
-5: apply edge idle = max(W, N) + 1             ``register_access`` (write on the apply      ``cover_apply_idle``
-                                               edge refused), model
-5: apply edge scanning = next scan start       ``period_test``, ``config_change_test``,     ``cover_apply_scanning``,
-                                               random commits mid-scan                      ``cover_commit_in_scan``
-5: ENABLE = 0: scan and period run out, state  ``config_change_test`` (disable mid-scan,    ``cover_apply_idle``
-kept, enable continues                         change while idle, enable)
-5: reset, memory clear, INIT, no scan before   ``reset_values``, ``reset_mid_scan_test``     \-
-N + 1
-5: SCAN_COUNT, stamp, wrap                     model compare of every stamp; ``wrap_test``  ``cover_stamp_wrap``
-                                               (3 x 5 run 1)
-6: event beat fields                           model compare of every beat                  ``cover_written``
-6: FIFO depth, a leaving beat makes no room,   ``fifo_full_test`` (EVT_DROPS exact, DROP,   ``cover_dropped``,
-drop, overflow on the next beat written        ``irq_o``), 50% readiness while full         ``cover_full_with_pop``,
-                                                                                            ``cover_overflow_beat``
-6: masked line: state and STATE, no offer      ``config_change_test``, random masks         ``cover_masked_change``
-6: valid held, data stable                     harness SVA ``evt_valid_held``,              \-
-                                               ``evt_data_stable``
-7: every register, reset values                ``reset_values`` (table values, not the      \-
-                                               model)
-7: write checks (ranges, reserved bits,        ``register_access`` (each limit, absent      ``cover_refuse_range``,
-strobes, read-only)                            MASK bits, all partial strobes)              ``cover_refuse_reserved``,
-                                                                                            ``cover_refuse_strb``,
-                                                                                            ``cover_refuse_read_only``
-7: unmapped, MASKw/STATEw with w >= W,         ``register_access`` (150 addresses)          ``cover_refuse_unmapped``
-unaligned
-7: IRQ_STATUS W1C, set wins; IRQ_EN; irq_o     ``set_wins_test`` (clear on a done edge),    ``cover_set_wins``,
-                                               ``fifo_full_test``, random                   ``cover_irq``
-7: APB timing, checks before the setup edge    every transfer; ``register_access``          ``cover_back_to_back``
-7: APB timing, access phase without a setup    ``reset_across_transfer_test`` (last run):   ``cover_late_between``,
-edge taken: pready late with pslverr, read     reset released between the phases (2         ``cover_late_at_access``,
-data 0, nothing changed                        access clocks), at the first access edge     ``cover_late_held``,
-                                               (3), held through the transfer, asserted in  ``cover_late_in_access``
-                                               the access phase after the setup edge; a     (``apb_tb_checker``);
-                                               read, a shadow write, an IRQ_STATUS clear,   ``cover_late_read``,
-                                               a commit; after the memory clear every       ``cover_late_write``,
-                                               register at its reset value, no commit       ``cover_late_w1c``,
-                                               pending; random resets in the traffic        ``cover_late_commit``
-=============================================  ===========================================  ===========================
++-------------------------------------------+-------------------------------------------+------------------------------+
+| specification item                        | test (bench task) and check               | cover point                  |
++===========================================+===========================================+==============================+
+| 3: one row driven low at a time, none     | every cycle (model compare, harness SVA   | \-                           |
+| outside a scan, disabled or in reset      | ``one_row_at_most``); ``reset_mid_scan``  |                              |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 3: columns synchronized, levels 1 open/0  | every change, model compare               | ``cover_written``            |
+| closed                                    |                                           |                              |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 4: scan timing table (row edges, capture, | model compare of rows and each event's    | ``cover_done``               |
+| read/write/offer, done edge)              | edge                                      |                              |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 4: T_busy and T_p = max(P, T_busy)        | ``period_test`` (reset values: 65,536; P  | ``cover_back_to_back_scans`` |
+|                                           | above, below and equal to T_busy), random |                              |
+|                                           | periods; every measured period checked    |                              |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 4: debounce rule, three rows              | ``run_length_test``, ``every_line_test``, | ``cover_written``            |
+|                                           | ``bounce_test``, random                   |                              |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 4: D - 1 scans never reported, D reported | ``run_length_test`` at D = 1, 3, 5: a     | \-                           |
+| once                                      | level held exactly D - 1 and D scans      |                              |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 4: D lowered while counts run             | ``config_change_test`` (D 8 -> 3 with a   | ``cover_count_lowered``      |
+|                                           | count of 5)                               |                              |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 4: reset state {1, 0}, STATE all 1        | ``reset_values`` after every reset        | \-                           |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 4: detection latency                      | ``every_line_test`` at D = 1 and 3: every | \-                           |
+|                                           | line closed and opened once, clean; each  |                              |
+|                                           | event's latency from the contact change   |                              |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 5: shadow set, commit, CFG_PENDING freeze | ``register_access``, ``period_test``      | ``cover_refuse_pending``     |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 5: apply edge idle = max(W, N) + 1        | ``register_access`` (write on the apply   | ``cover_apply_idle``         |
+|                                           | edge refused), model                      |                              |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 5: apply edge scanning = next scan start  | ``period_test``, ``config_change_test``,  | ``cover_apply_scanning``,    |
+|                                           | random commits mid-scan                   | ``cover_commit_in_scan``     |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 5: ENABLE = 0: scan and period run out,   | ``config_change_test`` (disable mid-scan, | ``cover_apply_idle``         |
+| state kept, enable continues              | change while idle, enable)                |                              |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 5: reset, memory clear, INIT, no scan     | ``reset_values``, ``reset_mid_scan_test`` | \-                           |
+| before N + 1                              |                                           |                              |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 5: SCAN_COUNT, stamp, wrap                | model compare of every stamp;             | ``cover_stamp_wrap``         |
+|                                           | ``wrap_test`` (3 x 5 run 1)               |                              |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 6: event beat fields                      | model compare of every beat               | ``cover_written``            |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 6: FIFO depth, a leaving beat makes no    | ``fifo_full_test`` (EVT_DROPS exact,      | ``cover_dropped``,           |
+| room, drop, overflow on the next beat     | DROP, ``irq_o``), 50% readiness while     | ``cover_full_with_pop``,     |
+| written                                   | full                                      | ``cover_overflow_beat``      |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 6: masked line: state and STATE, no offer | ``config_change_test``, random masks      | ``cover_masked_change``      |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 6: valid held, data stable                | harness SVA ``evt_valid_held``,           | \-                           |
+|                                           | ``evt_data_stable``                       |                              |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 7: every register, reset values           | ``reset_values`` (table values, not the   | \-                           |
+|                                           | model)                                    |                              |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 7: write checks (ranges, reserved bits,   | ``register_access`` (each limit, absent   | ``cover_refuse_range``,      |
+| strobes, read-only)                       | MASK bits, all partial strobes)           | ``cover_refuse_reserved``,   |
+|                                           |                                           | ``cover_refuse_strb``,       |
+|                                           |                                           | ``cover_refuse_read_only``   |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 7: unmapped, MASKw/STATEw with w >= W,    | ``register_access`` (150 addresses)       | ``cover_refuse_unmapped``    |
+| unaligned                                 |                                           |                              |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 7: IRQ_STATUS W1C, set wins; IRQ_EN;      | ``set_wins_test`` (clear on a done edge), | ``cover_set_wins``,          |
+| irq_o                                     | ``fifo_full_test``, random                | ``cover_irq``                |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 7: APB timing, checks before the setup    | every transfer; ``register_access``       | ``cover_back_to_back``       |
+| edge                                      |                                           |                              |
++-------------------------------------------+-------------------------------------------+------------------------------+
+| 7: APB timing, access phase without a     | ``reset_across_transfer_test`` (last      | ``cover_late_between``,      |
+| setup edge taken: pready late with        | run): reset released between the phases   | ``cover_late_at_access``,    |
+| pslverr, read data 0, nothing changed     | (2 access clocks), at the first access    | ``cover_late_held``,         |
+|                                           | edge (3), held through the transfer,      | ``cover_late_in_access``     |
+|                                           | asserted in the access phase after the    | (``apb_tb_checker``);        |
+|                                           | setup edge; a read, a shadow write, an    | ``cover_late_read``,         |
+|                                           | IRQ_STATUS clear, a commit; after the     | ``cover_late_write``,        |
+|                                           | memory clear every register at its reset  | ``cover_late_w1c``,          |
+|                                           | value, no commit pending; random resets   | ``cover_late_commit``        |
+|                                           | in the traffic                            |                              |
++-------------------------------------------+-------------------------------------------+------------------------------+
 
 4. Formulas
 ===========

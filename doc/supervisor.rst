@@ -176,16 +176,18 @@ periods. The reference R is the arming take, then every kick take while ARMED; k
 the other states (the arming edge included) are ignored. With c the elapsed count of a kick
 take since R:
 
-=======================  ====================================================================
-kick take at c           result (WDT_EN = 1)
-=======================  ====================================================================
-c < WDT_OPEN x U         *early kick* fault, except for the first kick after the arming take,
-                         which is never early
-WDT_OPEN x U <= c        good kick; the kick becomes the new reference
-c < WDT_TIMEOUT x U
-none before c =          *missed kick* fault at c = WDT_TIMEOUT x U, even if a kick is taken
-WDT_TIMEOUT x U          at that very edge
-=======================  ====================================================================
++-----------------------+--------------------------------------------------------------------+
+| kick take at c        | result (WDT_EN = 1)                                                |
++=======================+====================================================================+
+| c < WDT_OPEN x U      | *early kick* fault, except for the first kick after the arming     |
+|                       | take, which is never early                                         |
++-----------------------+--------------------------------------------------------------------+
+| | WDT_OPEN x U <= c   | good kick; the kick becomes the new reference                      |
+| | c < WDT_TIMEOUT x U |                                                                    |
++-----------------------+--------------------------------------------------------------------+
+| none before c =       | *missed kick* fault at c = WDT_TIMEOUT x U, even if a kick is      |
+| WDT_TIMEOUT x U       | taken at that very edge                                            |
++-----------------------+--------------------------------------------------------------------+
 
 ::
 
@@ -317,21 +319,28 @@ no early part.
 
 Write checks (a failed check refuses the write: ``pslverr_o``, nothing changes):
 
-==============  ==================================================================
-register        accepted values
-==============  ==================================================================
-any write       ``pstrb_i = 1111``; reserved bits 0; not locked (CAUSE excepted)
-CLK_WINDOW      CLK_MIN <= CLK_MAX
-CLK_FAULTS      1..255
-STALL           1..65535
-WDT_WINDOW      WDT_TIMEOUT >= 1 and WDT_OPEN < WDT_TIMEOUT
-WDT_PRESCALE    any
-PULSE_LEN       8..65535 (8 clears the synchronizers of any ALE edge that raced the
-                request before the re-arm wait begins)
-STATUS,         read only: every write refused
-FAULT_COUNT,
-LAST_PERIOD
-==============  ==================================================================
++--------------+---------------------------------------------------------------------+
+| register     | accepted values                                                     |
++==============+=====================================================================+
+| any write    | ``pstrb_i = 1111``; reserved bits 0; not locked (CAUSE excepted)    |
++--------------+---------------------------------------------------------------------+
+| CLK_WINDOW   | CLK_MIN <= CLK_MAX                                                  |
++--------------+---------------------------------------------------------------------+
+| CLK_FAULTS   | 1..255                                                              |
++--------------+---------------------------------------------------------------------+
+| STALL        | 1..65535                                                            |
++--------------+---------------------------------------------------------------------+
+| WDT_WINDOW   | WDT_TIMEOUT >= 1 and WDT_OPEN < WDT_TIMEOUT                         |
++--------------+---------------------------------------------------------------------+
+| WDT_PRESCALE | any                                                                 |
++--------------+---------------------------------------------------------------------+
+| PULSE_LEN    | 8..65535 (8 clears the synchronizers of any ALE edge that raced the |
+|              | request before the re-arm wait begins)                              |
++--------------+---------------------------------------------------------------------+
+| STATUS,      | read only: every write refused                                      |
+| FAULT_COUNT, |                                                                     |
+| LAST_PERIOD  |                                                                     |
++--------------+---------------------------------------------------------------------+
 
 A write of 1 to a CAUSE bit clears it unless the same edge sets it (set wins). A CAUSE
 write of 0 bits changes nothing and is accepted. IRQ_EN takes effect at once (not shadowed).

@@ -68,65 +68,99 @@ and latency checks are made.
 3. Features
 ===========
 
-=========================================  ==============================================  ==========================
-specification item                         test (task) and check                           cover point
-=========================================  ==============================================  ==========================
-4: synchronizers, take edge T = C + S      every test: model chain against the outputs     (all fault points)
-4: pulses shorter than 2 clk_i             unit ``short_ale_test``: model decides each     ``cover_stall_fault``
-5: state table, every transition           unit directed and random; STATUS read back      ``cover_arm_after_pulse``,
-                                           against the model; formal STATUS property       ``cover_commit_armed``
-5: period counter, saturation at FFFFH     unit ``pulse_and_commit_test`` (70,000 clocks   \-
-                                           without ALE), model compare
-5: LAST_PERIOD, VALID, whatever CLK_EN     unit ``faults_test``, ``window_limits_test``;   \-
-                                           MCU ``good_run`` (floor/ceil of the ratio)
-5: window limits CLK_MIN, CLK_MAX          unit ``window_limits_test``: limits good, one   ``cover_clock_fault``
-                                           beyond bad, runs shorter than CLK_FAULTS
-5: bad-run counter, BAD_RUN, saturation    ``bad_run_test``: 255 bad periods, BAD_RUN      ``cover_bad_run_max``
-                                           FFH; 0 at once after CLK_EN = 0 (back to back)
-5: stall, gap of exactly STALL             unit ``window_limits_test``: STALL - 1 passes,  ``cover_stall_on_take``
-                                           STALL with a take on its last edge is a stall
-5: watchdog unit U, exact limits           unit ``kick_limits_test``: kicks at OPEN x U,   ``cover_kick_at_open``,
-                                           TIMEOUT x U - 1 good, OPEN x U - 1 early        ``cover_kick_before_open``
-5: first kick after arming never early     ``kick_limits_test``, MCU ``sup_early``         ``cover_first_kick``
-5: missed kick with a kick on that edge    unit ``kick_limits_test``                       ``cover_miss_on_kick``
-5: fault response (request, CAUSE, count,  every fault; model compare each clock; unit     ``cover_*_fault``
-irq_o, state)                              and MCU directed reads
-5: request exactly PULSE_LEN clocks        model compare; ``fv_supervisor``                ``cover_pulse_end_wait``
-                                           ``pulse_ends_after_length``
-5: re-arm only after the pulse, take on    ``pulse_and_commit_test`` (take at D + PL       ``cover_take_at_pulse_end``,
-the last pulse edge does not arm           does not arm, the next take arms); formal       ``cover_arm_after_pulse``
-5: shadow set, commit, CFG_PENDING         unit ``register_access``, ``atomic_test``       ``cover_commit_armed``
-5: commit while armed restarts checks      unit ``atomic_test`` (STATUS WAIT_ALE)          ``cover_commit_armed``
-5: commit during PULSE (old length)        unit ``pulse_and_commit_test``                  ``cover_commit_in_pulse``
-5: pulse end with ENABLE = 0 -> DISABLED   unit ``pulse_and_commit_test``                  ``cover_pulse_end_disabled``
-5: lock, refused writes, CAUSE writable    unit ``lock_test``; random LOCK, then reset     ``cover_refuse_locked``,
-                                                                                           ``cover_cause_write_locked``
-7: every register, reset values            unit ``reset_values`` (table values, not the    \-
-                                           model), after every ``reset_block``
-7: write checks of each register           unit ``register_access`` (each limit, reserved  ``cover_refuse_range``,
-                                           bits, all 15 partial strobe patterns)           ``cover_refuse_reserved``,
-                                                                                           ``cover_refuse_strb``
-7: read-only registers                     unit ``register_access``                        ``cover_refuse_read_only``
-7: unmapped and unaligned addresses        unit ``register_access`` (200 addresses, dump   ``cover_refuse_unmapped``
-                                           before and after unchanged)
-7: CAUSE W1C, set wins                     unit ``pulse_and_commit_test`` (clear timed on   ``cover_set_wins``
-                                           the decision edge), ``irq_mask_test``
-7: IRQ_EN at once, irq_o from flops        unit ``irq_mask_test`` (all 16 masks)           ``cover_irq``
-7: FAULT_COUNT saturation                  unit ``saturation_test`` (65,536 faults)        ``cover_count_saturated``
-7: APB timing, zero wait, back to back     every transfer (``apb_tb_checker``);            ``cover_back_to_back``
-                                           ``register_access`` write then read at once
-7: APB timing, access phase without a      unit ``reset_across_transfer_test`` (run 4):    ``cover_late_between``,
-setup edge taken: pready late with         reset released between the phases (2 access     ``cover_late_at_access``,
-pslverr, read data 0, nothing changed      clocks), at the first access edge (3), held     ``cover_late_held``,
-                                           through the transfer, asserted in the access    ``cover_late_in_access``
-                                           phase after the setup edge; a read, a           (``apb_tb_checker``);
-                                           configuration write, a CAUSE clear, a CTRL      ``cover_late_read``,
-                                           write with LOCK; every register at its reset    ``cover_late_write``,
-                                           value afterwards, not locked; random resets     ``cover_late_w1c``,
-                                           in the traffic (run 4)                          ``cover_late_lock``
-3: reset asserts at once                   unit ``reset_in_request_test``; the harness     \-
-                                           compare 1 ps after each ``reset_i`` rise
-=========================================  ==============================================  ==========================
++-------------------------------------+------------------------------------------------+------------------------------+
+| specification item                  | test (task) and check                          | cover point                  |
++=====================================+================================================+==============================+
+| 4: synchronizers, take edge         | every test: model chain against the outputs    | (all fault points)           |
+| T = C + S                           |                                                |                              |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 4: pulses shorter than 2 clk_i      | unit ``short_ale_test``: model decides each    | ``cover_stall_fault``        |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 5: state table, every transition    | unit directed and random; STATUS read back     | ``cover_arm_after_pulse``,   |
+|                                     | against the model; formal STATUS property      | ``cover_commit_armed``       |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 5: period counter, saturation at    | unit ``pulse_and_commit_test`` (70,000 clocks  | \-                           |
+| FFFFH                               | without ALE), model compare                    |                              |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 5: LAST_PERIOD, VALID, whatever     | unit ``faults_test``, ``window_limits_test``;  | \-                           |
+| CLK_EN                              | MCU ``good_run`` (floor/ceil of the ratio)     |                              |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 5: window limits CLK_MIN, CLK_MAX   | unit ``window_limits_test``: limits good, one  | ``cover_clock_fault``        |
+|                                     | beyond bad, runs shorter than CLK_FAULTS       |                              |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 5: bad-run counter, BAD_RUN,        | ``bad_run_test``: 255 bad periods, BAD_RUN     | ``cover_bad_run_max``        |
+| saturation                          | FFH; 0 at once after CLK_EN = 0 (back to back) |                              |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 5: stall, gap of exactly STALL      | unit ``window_limits_test``: STALL - 1 passes, | ``cover_stall_on_take``      |
+|                                     | STALL with a take on its last edge is a stall  |                              |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 5: watchdog unit U, exact limits    | unit ``kick_limits_test``: kicks at OPEN x U,  | ``cover_kick_at_open``,      |
+|                                     | TIMEOUT x U - 1 good, OPEN x U - 1 early       | ``cover_kick_before_open``   |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 5: first kick after arming never    | ``kick_limits_test``, MCU ``sup_early``        | ``cover_first_kick``         |
+| early                               |                                                |                              |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 5: missed kick with a kick on that  | unit ``kick_limits_test``                      | ``cover_miss_on_kick``       |
+| edge                                |                                                |                              |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 5: fault response (request, CAUSE,  | every fault; model compare each clock; unit    | ``cover_*_fault``            |
+| count, irq_o, state)                | and MCU directed reads                         |                              |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 5: request exactly PULSE_LEN clocks | model compare; ``fv_supervisor``               | ``cover_pulse_end_wait``     |
+|                                     | ``pulse_ends_after_length``                    |                              |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 5: re-arm only after the pulse,     | ``pulse_and_commit_test`` (take at D + PL      | ``cover_take_at_pulse_end``, |
+| take on the last pulse edge does    | does not arm, the next take arms); formal      | ``cover_arm_after_pulse``    |
+| not arm                             |                                                |                              |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 5: shadow set, commit, CFG_PENDING  | unit ``register_access``, ``atomic_test``      | ``cover_commit_armed``       |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 5: commit while armed restarts      | unit ``atomic_test`` (STATUS WAIT_ALE)         | ``cover_commit_armed``       |
+| checks                              |                                                |                              |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 5: commit during PULSE (old length) | unit ``pulse_and_commit_test``                 | ``cover_commit_in_pulse``    |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 5: pulse end with                   | unit ``pulse_and_commit_test``                 | ``cover_pulse_end_disabled`` |
+| ENABLE = 0 -> DISABLED              |                                                |                              |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 5: lock, refused writes, CAUSE      | unit ``lock_test``; random LOCK, then reset    | ``cover_refuse_locked``,     |
+| writable                            |                                                | ``cover_cause_write_locked`` |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 7: every register, reset values     | unit ``reset_values`` (table values, not the   | \-                           |
+|                                     | model), after every ``reset_block``            |                              |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 7: write checks of each register    | unit ``register_access`` (each limit, reserved | ``cover_refuse_range``,      |
+|                                     | bits, all 15 partial strobe patterns)          | ``cover_refuse_reserved``,   |
+|                                     |                                                | ``cover_refuse_strb``        |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 7: read-only registers              | unit ``register_access``                       | ``cover_refuse_read_only``   |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 7: unmapped and unaligned addresses | unit ``register_access`` (200 addresses, dump  | ``cover_refuse_unmapped``    |
+|                                     | before and after unchanged)                    |                              |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 7: CAUSE W1C, set wins              | unit ``pulse_and_commit_test`` (clear timed on | ``cover_set_wins``           |
+|                                     | the decision edge), ``irq_mask_test``          |                              |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 7: IRQ_EN at once, irq_o from flops | unit ``irq_mask_test`` (all 16 masks)          | ``cover_irq``                |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 7: FAULT_COUNT saturation           | unit ``saturation_test`` (65,536 faults)       | ``cover_count_saturated``    |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 7: APB timing, zero wait, back to   | every transfer (``apb_tb_checker``);           | ``cover_back_to_back``       |
+| back                                | ``register_access`` write then read at once    |                              |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 7: APB timing, access phase without | unit ``reset_across_transfer_test`` (run 4):   | ``cover_late_between``,      |
+| a setup edge taken: pready late     | reset released between the phases (2 access    | ``cover_late_at_access``,    |
+| with pslverr, read data 0, nothing  | clocks), at the first access edge (3), held    | ``cover_late_held``,         |
+| changed                             | through the transfer, asserted in the access   | ``cover_late_in_access``     |
+|                                     | phase after the setup edge; a read, a          | (``apb_tb_checker``);        |
+|                                     | configuration write, a CAUSE clear, a CTRL     | ``cover_late_read``,         |
+|                                     | write with LOCK; every register at its reset   | ``cover_late_write``,        |
+|                                     | value afterwards, not locked; random resets    | ``cover_late_w1c``,          |
+|                                     | in the traffic (run 4)                         | ``cover_late_lock``          |
++-------------------------------------+------------------------------------------------+------------------------------+
+| 3: reset asserts at once            | unit ``reset_in_request_test``; the harness    | \-                           |
+|                                     | compare 1 ps after each ``reset_i`` rise       |                              |
++-------------------------------------+------------------------------------------------+------------------------------+
 
 4. Latency formulas
 ===================
