@@ -136,42 +136,43 @@ SAR_STEP_CYCLES     4        SYNC_STAGES+1..16               conv_clk cycles per
 
 Module ``bedrock_mcu``. Types are from ``bedrock_pkg``.
 
-===================  ===  ==============  ========  ============================================
-port                 dir  width / type    domain    meaning
-===================  ===  ==============  ========  ============================================
-xtal_clk_i           in   1               \-        CPU clock; machine cycle = 30 periods
-conv_clk_i           in   1               \-        SAR sequencer clock
-sys_clk_i            in   1               \-        stream clock
-reset_i              in   1               async     RESET pin, active high
-port_evt_valid_o     out  1               sys       event beat valid
-port_evt_ready_i     in   1               sys       fabric accepts the event beat
-port_evt_data_o      out  evt_beat_t      sys       {overflow, kind, index, data}
-port_in_valid_i      in   1               sys       new port input levels valid
-port_in_ready_o      out  1               sys       block accepts port_in
-port_in_data_i       in   port_in_beat_t  sys       {P2, P1, P0} input levels
-cfg_valid_i          in   1               sys       configuration request valid
-cfg_ready_o          out  1               sys       block accepts cfg
-cfg_data_i           in   cfg_beat_t      sys       {command, reserved, t1_filt, p0_pullup}
-cfg_rsp_valid_o      out  1               sys       response valid
-cfg_rsp_ready_i      in   1               sys       fabric accepts the response
-cfg_rsp_data_o       out  rsp_beat_t      sys       {source, status, command, held, cfg, addr}
-prog_valid_i         in   1               sys       program word valid
-prog_ready_o         out  1               sys       block accepts prog
-prog_data_i          in   prog_beat_t     sys       {addr, data}
-ale_o                out  1               xtal      ALE: high in S0..S5 of every running cycle
-prog_o               out  1               xtal      PROG strobe of the expander, idle high
-t0_i                 in   1               async     T0: test input and interrupt, active low
-t1_i                 in   1               async     T1: test input and counter clock
-p0_o, p1_o, p2_o     out  8 each          xtal      pad output value of P0, P1, P2
-p0_oe_o, p1_oe_o,    out  8 each          xtal      pad drive enable: 1 drives the pad low
-p2_oe_o                                             (value 0), 0 releases it to its pull-up
-p0_pullup_o          out  8               xtal      P0 pull-up enables (configured mask)
-exp_data_i           in   4               xtal      expander read nibble, synchronous to xtal_clk
-adc_channel_o        out  1               conv      analog input selected: 0 = AN0, 1 = AN1
-adc_sample_o         out  1               conv      1 = sample/hold tracks the input
-adc_trial_o          out  8               conv      trial code to the 256-resistor ladder
-adc_comp_i           in   1               async     comparator: 1 = input >= ladder voltage
-===================  ===  ==============  ========  ============================================
+=========================  ===  ==============  ======  ============================================
+port                       dir  width / type    domain  meaning
+=========================  ===  ==============  ======  ============================================
+xtal_clk_i                 in   1               \-      CPU clock; machine cycle = 30 periods
+conv_clk_i                 in   1               \-      SAR sequencer clock
+sys_clk_i                  in   1               \-      stream clock
+reset_i                    in   1               async   RESET pin, active high
+port_evt_valid_o           out  1               sys     event beat valid
+port_evt_ready_i           in   1               sys     fabric accepts the event beat
+port_evt_data_o            out  evt_beat_t      sys     {overflow, kind, index, data}
+port_in_valid_i            in   1               sys     new port input levels valid
+port_in_ready_o            out  1               sys     block accepts port_in
+port_in_data_i             in   port_in_beat_t  sys     {P2, P1, P0} input levels
+cfg_valid_i                in   1               sys     configuration request valid
+cfg_ready_o                out  1               sys     block accepts cfg
+cfg_data_i                 in   cfg_beat_t      sys     {command, reserved, t1_filt, p0_pullup}
+cfg_rsp_valid_o            out  1               sys     response valid
+cfg_rsp_ready_i            in   1               sys     fabric accepts the response
+cfg_rsp_data_o             out  rsp_beat_t      sys     {source, status, command, held, cfg, addr}
+prog_valid_i               in   1               sys     program word valid
+prog_ready_o               out  1               sys     block accepts prog
+prog_data_i                in   prog_beat_t     sys     {addr, data}
+ale_o                      out  1               xtal    ALE: high in S0..S5 of every running cycle
+prog_o                     out  1               xtal    PROG strobe of the expander, idle high
+t0_i                       in   1               async   T0: test input and interrupt, active low
+t1_i                       in   1               async   T1: test input and counter clock
+p0_o, p1_o, p2_o           out  8 each          xtal    pad output value of P0, P1, P2
+p0_oe_o, p1_oe_o, p2_oe_o  out  8 each          xtal    pad drive enable: 1 drives the pad low
+                                                        (value 0), 0 releases it to its pull-up
+p0_pullup_o                out  8               xtal    P0 pull-up enables (configured mask)
+exp_data_i                 in   4               xtal    expander read nibble, synchronous to
+                                                        xtal_clk
+adc_channel_o              out  1               conv    analog input selected: 0 = AN0, 1 = AN1
+adc_sample_o               out  1               conv    1 = sample/hold tracks the input
+adc_trial_o                out  8               conv    trial code to the 256-resistor ladder
+adc_comp_i                 in   1               async   comparator: 1 = input >= ladder voltage
+=========================  ===  ==============  ======  ============================================
 
 Pads: ``pN_o`` is the port value and ``pN_oe_o`` its drive enable. A 0 is driven low
 (value 0, drive enable 1); a 1 is released to the pull-up (value 1, drive enable 0), except
@@ -564,37 +565,51 @@ COND_NONE, reg_idx 0, port 0). For a legal opcode, fields that the class does no
 zero as well, except ``reg_idx`` which is always opcode[2:0]. The class, operand and ALU
 assignment:
 
-=================  ==================================================  =====================
-op                 instructions                                        src / alu / cond
-=================  ==================================================  =====================
-OP_NOP             NOP                                                 \-
-OP_ALU             ADD, ADDC, ANL, ORL, XRL A,<Rr, @Ri, #data>         REG/IND/IMM; ALU_ADD,
-                                                                       ALU_ADDC, ALU_ANL,
-                                                                       ALU_ORL, ALU_XRL
-OP_ACC             INC A, DEC A, CLR A, CPL A, DA A, SWAP A, RL A,     ALU_INC, ALU_DEC,
-                   RLC A, RR A, RRC A, CLR C, CPL C                    ALU_CLR, ALU_CPL,
-                                                                       ALU_DA, ALU_SWAP,
-                                                                       ALU_RL, ALU_RLC,
-                                                                       ALU_RR, ALU_RRC,
-                                                                       ALU_CLRC, ALU_CPLC
-OP_MOV_A           MOV A,<Rr, @Ri, #data>                              REG/IND/IMM; PASS
-OP_MOV_TO_REG      MOV Rr,A / MOV @Ri,A                                REG/IND (destination)
-OP_MOV_IMM_TO_REG  MOV Rr,#data / MOV @Ri,#data                        REG/IND (destination)
-OP_XCH             XCH A,Rr / XCH A,@Ri                                REG/IND
-OP_XCHD            XCHD A,@Ri                                          IND
-OP_INC_REG         INC Rr / INC @Ri                                    REG/IND
-OP_DJNZ            DJNZ Rr,addr                                        REG
-OP_JCC             JC, JNC, JZ, JNZ, JT0, JNT0, JT1, JNT1, JTF         COND_C .. COND_TF
-OP_IN, OP_OUTL     IN A,Pp / OUTL Pp,A                                 port 0..2
-OP_MOVD_A_P,       MOVD A,Pp / MOVD Pp,A / ANLD Pp,A / ORLD Pp,A       port = opcode[1:0]
-OP_MOVD_P_A,
-OP_ANLD, OP_ORLD
-OP_SEL_AN          SEL AN0 / SEL AN1                                   port = channel
-others             one class per mnemonic (OP_JMP, OP_CALL, OP_JMPP,   \-
-                   OP_RET, OP_RETI, OP_MOVP, OP_EN_I, OP_DIS_I,
-                   OP_EN_TCNTI, OP_DIS_TCNTI, OP_MOV_A_T, OP_MOV_T_A,
-                   OP_STRT_CNT, OP_STRT_T, OP_STOP_TCNT, OP_RAD)
-=================  ==================================================  =====================
++-------------------+----------------------------------------------------+-----------------------+
+| op                | instructions                                       | src / alu / cond      |
++===================+====================================================+=======================+
+| OP_NOP            | NOP                                                | \-                    |
++-------------------+----------------------------------------------------+-----------------------+
+| OP_ALU            | ADD, ADDC, ANL, ORL, XRL A,<Rr, @Ri, #data>        | REG/IND/IMM; ALU_ADD, |
+|                   |                                                    | ALU_ADDC, ALU_ANL,    |
+|                   |                                                    | ALU_ORL, ALU_XRL      |
++-------------------+----------------------------------------------------+-----------------------+
+| OP_ACC            | INC A, DEC A, CLR A, CPL A, DA A, SWAP A, RL A,    | ALU_INC, ALU_DEC,     |
+|                   | RLC A, RR A, RRC A, CLR C, CPL C                   | ALU_CLR, ALU_CPL,     |
+|                   |                                                    | ALU_DA, ALU_SWAP,     |
+|                   |                                                    | ALU_RL, ALU_RLC,      |
+|                   |                                                    | ALU_RR, ALU_RRC,      |
+|                   |                                                    | ALU_CLRC, ALU_CPLC    |
++-------------------+----------------------------------------------------+-----------------------+
+| OP_MOV_A          | MOV A,<Rr, @Ri, #data>                             | REG/IND/IMM; PASS     |
++-------------------+----------------------------------------------------+-----------------------+
+| OP_MOV_TO_REG     | MOV Rr,A / MOV @Ri,A                               | REG/IND (destination) |
++-------------------+----------------------------------------------------+-----------------------+
+| OP_MOV_IMM_TO_REG | MOV Rr,#data / MOV @Ri,#data                       | REG/IND (destination) |
++-------------------+----------------------------------------------------+-----------------------+
+| OP_XCH            | XCH A,Rr / XCH A,@Ri                               | REG/IND               |
++-------------------+----------------------------------------------------+-----------------------+
+| OP_XCHD           | XCHD A,@Ri                                         | IND                   |
++-------------------+----------------------------------------------------+-----------------------+
+| OP_INC_REG        | INC Rr / INC @Ri                                   | REG/IND               |
++-------------------+----------------------------------------------------+-----------------------+
+| OP_DJNZ           | DJNZ Rr,addr                                       | REG                   |
++-------------------+----------------------------------------------------+-----------------------+
+| OP_JCC            | JC, JNC, JZ, JNZ, JT0, JNT0, JT1, JNT1, JTF        | COND_C .. COND_TF     |
++-------------------+----------------------------------------------------+-----------------------+
+| OP_IN, OP_OUTL    | IN A,Pp / OUTL Pp,A                                | port 0..2             |
++-------------------+----------------------------------------------------+-----------------------+
+| OP_MOVD_A_P,      | MOVD A,Pp / MOVD Pp,A / ANLD Pp,A / ORLD Pp,A      | port = opcode[1:0]    |
+| OP_MOVD_P_A,      |                                                    |                       |
+| OP_ANLD, OP_ORLD  |                                                    |                       |
++-------------------+----------------------------------------------------+-----------------------+
+| OP_SEL_AN         | SEL AN0 / SEL AN1                                  | port = channel        |
++-------------------+----------------------------------------------------+-----------------------+
+| others            | one class per mnemonic (OP_JMP, OP_CALL, OP_JMPP,  | \-                    |
+|                   | OP_RET, OP_RETI, OP_MOVP, OP_EN_I, OP_DIS_I,       |                       |
+|                   | OP_EN_TCNTI, OP_DIS_TCNTI, OP_MOV_A_T, OP_MOV_T_A, |                       |
+|                   | OP_STRT_CNT, OP_STRT_T, OP_STOP_TCNT, OP_RAD)      |                       |
++-------------------+----------------------------------------------------+-----------------------+
 
 9. Streams, loader and events
 =============================
@@ -725,20 +740,23 @@ WRITE latency budget
   so at most CFG_DEPTH - 1 beats are ahead of it), with HOLD, RUN and READ among the beats
   ahead, prog traffic alongside and cfg_rsp stalled:
 
-  =============================================================  ===========  =========
-  step                                                           edges        defaults
-  =============================================================  ===========  =========
-  write pointer through the synchronizer: the beat and all       SYNC_STAGES  2
-  earlier ones visible to the read side (the first xtal_clk
-  edge within one xtal_clk of the acceptance)
-  the CFG_DEPTH - 1 beats ahead and this one leave the output    1 + 2 x      9
-  register: the register holds a beat from the next edge, and    CFG_DEPTH
-  one cfg beat is popped at least every second edge (round
-  robin with prog; no cfg request ever waits in the loader:
-  HOLD, RUN, READ take one pop each)
-  checked and staged                                             1            1
-  first boundary edge after the staging                          at most 30   30
-  =============================================================  ===========  =========
+  +---------------------------------------------------------------+-------------+-----------+
+  | step                                                          | edges       | defaults  |
+  +===============================================================+=============+===========+
+  | write pointer through the synchronizer: the beat and all      | SYNC_STAGES | 2         |
+  | earlier ones visible to the read side (the first xtal_clk     |             |           |
+  | edge within one xtal_clk of the acceptance)                   |             |           |
+  +---------------------------------------------------------------+-------------+-----------+
+  | the CFG_DEPTH - 1 beats ahead and this one leave the output   | 1 + 2 x     | 9         |
+  | register: the register holds a beat from the next edge, and   | CFG_DEPTH   |           |
+  | one cfg beat is popped at least every second edge (round      |             |           |
+  | robin with prog; no cfg request ever waits in the loader:     |             |           |
+  | HOLD, RUN, READ take one pop each)                            |             |           |
+  +---------------------------------------------------------------+-------------+-----------+
+  | checked and staged                                            | 1           | 1         |
+  +---------------------------------------------------------------+-------------+-----------+
+  | first boundary edge after the staging                         | at most 30  | 30        |
+  +---------------------------------------------------------------+-------------+-----------+
 
   Sum: SYNC_STAGES + 32 + 2 x CFG_DEPTH = 42 xtal_clk at the defaults; 50 at CFG_DEPTH = 8;
   52 at CFG_DEPTH = 8 and SYNC_STAGES = 4. CFG_DEPTH is therefore limited to 8 (section 3).
@@ -809,24 +827,29 @@ executed in machine cycle k:
    ovr_valid_o                                  (no result by S29 of k+4: /\ in S0 of k+5)
    RAD in          k+1 .. k+4: previous CRR                             k+5 on: new channel
 
-==============================  ============================================================
-event                           controller action
-==============================  ============================================================
-reset, core hold                idle: no start, no overrun, CRR = 00H, channel = AN0; a
-                                core hold acts from the boundary at which it starts (that
-                                boundary ends no window)
-SEL AN (``sel_valid_i``)        channel register set at once; at the next boundary the
-                                running window (if any) is abandoned, with no CRR update
-                                and no overrun, and a new window starts
-window start (boundary)         if the start handshake is ready: ``start_valid_o`` for one
-                                clock in S0 with {channel, next tag}; else no start for
-                                this window (see "Slow conv_clk")
-``result_valid_i``, tag = the   code kept for the window's end; any other tag, or a result
-window's start tag              in a window that sent no start, is discarded
-window end (boundary), result   CRR takes the code; seen from S0
-window end, no result           CRR holds; CONV_OVERRUN {index = channel, data = 0} as a
-                                one-clock ``ovr_valid_o`` in S0
-==============================  ============================================================
++--------------------------------+--------------------------------------------------------------+
+| event                          | controller action                                            |
++================================+==============================================================+
+| reset, core hold               | idle: no start, no overrun, CRR = 00H, channel = AN0; a      |
+|                                | core hold acts from the boundary at which it starts (that    |
+|                                | boundary ends no window)                                     |
++--------------------------------+--------------------------------------------------------------+
+| SEL AN (``sel_valid_i``)       | channel register set at once; at the next boundary the       |
+|                                | running window (if any) is abandoned, with no CRR update     |
+|                                | and no overrun, and a new window starts                      |
++--------------------------------+--------------------------------------------------------------+
+| window start (boundary)        | if the start handshake is ready: ``start_valid_o`` for one   |
+|                                | clock in S0 with {channel, next tag}; else no start for      |
+|                                | this window (see "Slow conv_clk")                            |
++--------------------------------+--------------------------------------------------------------+
+| ``result_valid_i``, tag = the  | code kept for the window's end; any other tag, or a result   |
+| window's start tag             | in a window that sent no start, is discarded                 |
++--------------------------------+--------------------------------------------------------------+
+| window end (boundary), result  | CRR takes the code; seen from S0                             |
++--------------------------------+--------------------------------------------------------------+
+| window end, no result          | CRR holds; CONV_OVERRUN {index = channel, data = 0} as a     |
+|                                | one-clock ``ovr_valid_o`` in S0                              |
++--------------------------------+--------------------------------------------------------------+
 
 A window that ends at the boundary of the SEL AN cycle itself is abandoned too. The tag
 advances by one with every start sent (and is not cleared by a core hold), so a result from
@@ -896,14 +919,15 @@ Handshake latencies
 Assumed of ``bedrock_handshake`` (two-phase toggle, registered ``dst_valid_o``), counting a
 synchronizer flop that goes metastable and resolves one edge late:
 
-==========================================  ==========================================
-path                                        latency
-==========================================  ==========================================
-source transfer edge to the edge at which   <= SYNC_STAGES + 3 destination periods
-the destination's user takes dst_valid_o
-source transfer to src_ready_o high again   <= (SYNC_STAGES + 2) x (source period +
-                                            destination period)
-==========================================  ==========================================
++--------------------------------------------+--------------------------------------------+
+| path                                       | latency                                    |
++============================================+============================================+
+| source transfer edge to the edge at which  | <= SYNC_STAGES + 3 destination periods     |
+| the destination's user takes dst_valid_o   |                                            |
++--------------------------------------------+--------------------------------------------+
+| source transfer to src_ready_o high again  | <= (SYNC_STAGES + 2) x (source period +    |
+|                                            | destination period)                        |
++--------------------------------------------+--------------------------------------------+
 
 Slowest conv_clk
 ----------------
@@ -1015,31 +1039,41 @@ product has no injection input.
 12. Bad input
 =============
 
-==============================================  ===========================================
-condition                                       behaviour
-==============================================  ===========================================
-removed or undefined opcode                     one-cycle NOP, PC + 1, ILLEGAL_OPCODE event
-RAD before the first conversion after SEL AN    previous CRR
-SEL AN during a conversion                      conversion abandoned (no CONV_OVERRUN for
-                                                it), restarted on the new channel at the
-                                                next boundary
-conv_clk too slow for the window                CRR holds, one CONV_OVERRUN per missed window
-port_evt full                                   beat dropped, overflow on the next beat
-cfg: reserved bits, unknown command, filter     refused with RESERVED, COMMAND or RANGE;
-above T1_FILT_MAX                               configuration unchanged
-prog while the core runs                        refused with NOT_HELD, memory unchanged
-prog READ while the core runs                   refused with NOT_HELD
-single-bit error in a fetched program word      corrected, written back at S10,
-                                                MEM_CORRECTED {address}
-uncorrectable fetched program word              no commit, core held from the next
-                                                boundary, MEM_UNCORRECTABLE {address},
-                                                sticky mem_error in responses until RUN
-RESET mid-instruction, mid-load, mid-config,    no partial state: configuration default, no
-mid-scrub, mid-readback                         torn memory word, no half-delivered beat; a
-                                                program memory or data RAM write in flight
-                                                stored whole or not at all (section 13,
-                                                "Memories")
-==============================================  ===========================================
++------------------------------------------------+-----------------------------------------------+
+| condition                                      | behaviour                                     |
++================================================+===============================================+
+| removed or undefined opcode                    | one-cycle NOP, PC + 1, ILLEGAL_OPCODE event   |
++------------------------------------------------+-----------------------------------------------+
+| RAD before the first conversion after SEL AN   | previous CRR                                  |
++------------------------------------------------+-----------------------------------------------+
+| SEL AN during a conversion                     | conversion abandoned (no CONV_OVERRUN for     |
+|                                                | it), restarted on the new channel at the      |
+|                                                | next boundary                                 |
++------------------------------------------------+-----------------------------------------------+
+| conv_clk too slow for the window               | CRR holds, one CONV_OVERRUN per missed window |
++------------------------------------------------+-----------------------------------------------+
+| port_evt full                                  | beat dropped, overflow on the next beat       |
++------------------------------------------------+-----------------------------------------------+
+| cfg: reserved bits, unknown command, filter    | refused with RESERVED, COMMAND or RANGE;      |
+| above T1_FILT_MAX                              | configuration unchanged                       |
++------------------------------------------------+-----------------------------------------------+
+| prog while the core runs                       | refused with NOT_HELD, memory unchanged       |
++------------------------------------------------+-----------------------------------------------+
+| prog READ while the core runs                  | refused with NOT_HELD                         |
++------------------------------------------------+-----------------------------------------------+
+| single-bit error in a fetched program word     | corrected, written back at S10,               |
+|                                                | MEM_CORRECTED {address}                       |
++------------------------------------------------+-----------------------------------------------+
+| uncorrectable fetched program word             | no commit, core held from the next            |
+|                                                | boundary, MEM_UNCORRECTABLE {address},        |
+|                                                | sticky mem_error in responses until RUN       |
++------------------------------------------------+-----------------------------------------------+
+| RESET mid-instruction, mid-load, mid-config,   | no partial state: configuration default, no   |
+| mid-scrub, mid-readback                        | torn memory word, no half-delivered beat; a   |
+|                                                | program memory or data RAM write in flight    |
+|                                                | stored whole or not at all (section 13,       |
+|                                                | "Memories")                                   |
++------------------------------------------------+-----------------------------------------------+
 
 13. Unit interfaces
 ===================

@@ -584,42 +584,42 @@ SB10   RESET mid-instruction, mid-load, mid-config,    top_reset,               
 Each unit has its own test against its interface text; the top-level points above show the
 unit in use.
 
-========================  ===================================  ==============================
-unit                      tests                                unit points
-========================  ===================================  ==============================
-bedrock_sync_bit          sync_bit                             \-
-bedrock_reset_sync/seq    reset_sync, reset_seq                \-
-bedrock_async_fifo        async_fifo, make formal              \-
-bedrock_handshake         handshake, make formal               \-
-bedrock_progmem,          progmem, ecc_codec, fv_ecc_codec,    \-
-ecc_enc, ecc_dec          dataram
-bedrock_ram_write_stage   ram_write_stage,                     cover_request_dropped_by_reset
-                          fv_ram_write_stage, make formal,
-                          top_reset
-bedrock_timing_gen        timing_gen, fv_timing_gen            \-
-bedrock_decoder, alu      decoder, alu                         \-
-bedrock_timer             timer                                cover_timer_*,
-                                                               cover_strt_cnt_*
-bedrock_irq_ctrl          irq_ctrl, fv_irq_ctrl                cover_irq_*
-bedrock_t1_filter         t1_filter                            cover_fall_filter_*,
-                                                               cover_short_pulse_ignored
-bedrock_port_unit         core_programs                        cover_exp_*, cover_pullup_*
-bedrock_core              core_programs, core_random           cover_stack_push_wraps,
-                                                               cover_stack_pop_wraps
-bedrock_rsp_credit        top_loader                           cover_credits_out_*,
-                                                               last_credit_both_waiting
-bedrock_loader and units  fv_loader, top_loader                write_behind_hold,
-                                                               prog_waits_for_hold,
-                                                               cover_refused_*
-bedrock_port_in_apply     top_port_in                          cover_port_in_*
-bedrock_evt_arbiter       fv_evt_arbiter, top_evt_overflow     cover_evt_dropped
-bedrock_conv_ctrl         conv_ctrl, fv_conv_ctrl              cover_sel_*, cover_overrun*,
-                                                               window_busy_handshake,
-                                                               sel_abandons_window,
-                                                               late_result_discarded
-bedrock_sar_seq           sar_seq                              restart_mid_conversion,
-                                                               last_step_stretched
-========================  ===================================  ==============================
+=================================  =================================  ==============================
+unit                               tests                              unit points
+=================================  =================================  ==============================
+bedrock_sync_bit                   sync_bit                           \-
+bedrock_reset_sync/seq             reset_sync, reset_seq              \-
+bedrock_async_fifo                 async_fifo, make formal            \-
+bedrock_handshake                  handshake, make formal             \-
+bedrock_progmem, ecc_enc, ecc_dec  progmem, ecc_codec, fv_ecc_codec,  \-
+                                   dataram
+bedrock_ram_write_stage            ram_write_stage,                   cover_request_dropped_by_reset
+                                   fv_ram_write_stage, make formal,
+                                   top_reset
+bedrock_timing_gen                 timing_gen, fv_timing_gen          \-
+bedrock_decoder, alu               decoder, alu                       \-
+bedrock_timer                      timer                              cover_timer_*,
+                                                                      cover_strt_cnt_*
+bedrock_irq_ctrl                   irq_ctrl, fv_irq_ctrl              cover_irq_*
+bedrock_t1_filter                  t1_filter                          cover_fall_filter_*,
+                                                                      cover_short_pulse_ignored
+bedrock_port_unit                  core_programs                      cover_exp_*, cover_pullup_*
+bedrock_core                       core_programs, core_random         cover_stack_push_wraps,
+                                                                      cover_stack_pop_wraps
+bedrock_rsp_credit                 top_loader                         cover_credits_out_*,
+                                                                      last_credit_both_waiting
+bedrock_loader and units           fv_loader, top_loader              write_behind_hold,
+                                                                      prog_waits_for_hold,
+                                                                      cover_refused_*
+bedrock_port_in_apply              top_port_in                        cover_port_in_*
+bedrock_evt_arbiter                fv_evt_arbiter, top_evt_overflow   cover_evt_dropped
+bedrock_conv_ctrl                  conv_ctrl, fv_conv_ctrl            cover_sel_*, cover_overrun*,
+                                                                      window_busy_handshake,
+                                                                      sel_abandons_window,
+                                                                      late_result_discarded
+bedrock_sar_seq                    sar_seq                            restart_mid_conversion,
+                                                                      last_step_stretched
+=================================  =================================  ==============================
 
 5. Rows without a test
 ======================
