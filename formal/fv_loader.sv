@@ -348,8 +348,9 @@ module fv_loader
   logic                     trk_read_q;  // a prog READ that was held at P + 1
   logic                     trk_after_hold_q;  // prog behind a HOLD (no RUN, no memory error)
   logic                     trk_after_run_q;  // prog behind a RUN (no memory error)
-  logic        [       1:0] trk_read_clk_q;  // clocks since P + 1, for the capture at P + 3
-  logic        [DATA_W+1:0] trk_word_q;  // {ecc, byte} decoded from the word captured at P + 3
+  // Clocks since P + 1: the memory's output holds the word in the third, from P + 3 to P + 4
+  logic        [       1:0] trk_read_clk_q;
+  logic        [DATA_W+1:0] trk_word_q;  // {ecc, byte} decoded from the memory's output then
   logic                     trk_start;
   logic                     trk_answer;
   assign trk_start  = !trk_q && track_i && (cfg_pop || prog_pop);
@@ -399,7 +400,7 @@ module fv_loader
           trk_read_q   <= held && hold_req && (trk_prog_q.op == PROG_READ);
         end
         if (trk_read_q && (trk_read_clk_q != 2'd3)) trk_read_clk_q <= trk_read_clk_q + 2'd1;
-        if (trk_read_q && (trk_read_clk_q == 2'd1)) trk_word_q <= decode(pm_rdata_any_i);
+        if (trk_read_q && (trk_read_clk_q == 2'd2)) trk_word_q <= decode(pm_rdata_any_i);
       end
     end
   end
@@ -576,7 +577,7 @@ module fv_loader
           in_hold_queue[slot] = 1'b1;
       end
       in_mem_pipe[slot] = (read_issued && (u_dut.u_mem.read_issued_slot_q == SLOT_W'(slot))) ||
-          (u_dut.u_mem.read_data_q && (u_dut.u_mem.read_data_slot_q == SLOT_W'(slot))) ||
+          (u_dut.u_mem.read_stage_q && (u_dut.u_mem.read_stage_slot_q == SLOT_W'(slot))) ||
           (u_dut.u_mem.word_valid_q && (u_dut.u_mem.word_slot_q == SLOT_W'(slot)));
     end
   end
@@ -665,12 +666,12 @@ module fv_loader
            (hq_slot[SLOT_W'(hq_head + 1'b1)] - cq_head_slot));
     end
     // Memory pipeline: one READ per stage, distinct slots
-    lemma[19] = !(read_issued && u_dut.u_mem.read_data_q &&
-                  (u_dut.u_mem.read_issued_slot_q == u_dut.u_mem.read_data_slot_q)) &&
+    lemma[19] = !(read_issued && u_dut.u_mem.read_stage_q &&
+                  (u_dut.u_mem.read_issued_slot_q == u_dut.u_mem.read_stage_slot_q)) &&
         !(read_issued && u_dut.u_mem.word_valid_q &&
           (u_dut.u_mem.read_issued_slot_q == u_dut.u_mem.word_slot_q)) &&
-        !(u_dut.u_mem.read_data_q && u_dut.u_mem.word_valid_q &&
-          (u_dut.u_mem.read_data_slot_q == u_dut.u_mem.word_slot_q));
+        !(u_dut.u_mem.read_stage_q && u_dut.u_mem.word_valid_q &&
+          (u_dut.u_mem.read_stage_slot_q == u_dut.u_mem.word_slot_q));
     // The hold sequencer's head against the core and the last accepted HOLD or RUN
     lemma[20] = !u_dut.u_hold.acted_q || (hq_count != '0);
     lemma[21] = !(u_dut.u_hold.acted_q && (hq_op[SLOT_W'(hq_head)] == HOLD_OP_HOLD)) ||
@@ -698,10 +699,10 @@ module fv_loader
     lemma[32] = !(trk_in_cq && trk_read_q && (trk_read_clk_q == 2'd0)) ||
         (read_issued && (u_dut.u_mem.read_issued_slot_q == trk_slot));
     lemma[33] = !(trk_in_cq && trk_read_q && (trk_read_clk_q == 2'd1)) ||
-        (u_dut.u_mem.read_data_q && (u_dut.u_mem.read_data_slot_q == trk_slot));
+        (u_dut.u_mem.read_stage_q && (u_dut.u_mem.read_stage_slot_q == trk_slot));
+    // (the word itself is the memory's output in that clock, held in no register)
     lemma[34] = !(trk_in_cq && trk_read_q && (trk_read_clk_q == 2'd2)) ||
-        (u_dut.u_mem.word_valid_q && (u_dut.u_mem.word_slot_q == trk_slot) &&
-         (decode(u_dut.u_mem.word_q) == trk_word_q));
+        (u_dut.u_mem.word_valid_q && (u_dut.u_mem.word_slot_q == trk_slot));
     lemma[35] = !(trk_q && !trk_new_q && trk_read_q && (trk_read_clk_q == 2'd3)) ||
         (trk_in_rsp ? ({u_dut.u_cq.rsp_q.ecc, u_dut.u_cq.rsp_q.rdata} == trk_word_q) :
          (!cq_wait_event[trk_slot] && ({trk_entry.ecc, trk_entry.rdata} == trk_word_q)));
@@ -810,8 +811,9 @@ module fv_loader
       if (ON_STATE && past_q && boundary_q) assert (cfg == cfg_ref_2_q);
       if (ON_STATE && !past_q) assert (cfg == CONFIG_DEFAULT);
 
-      // Program memory only while held: each prog request held at P + 1 drives the port at
-      // P + 2, a WRITE with its encoded word, and nothing else does
+      // Program memory only while held: each prog request held at P + 1 drives the port from
+      // P + 1 (the memory's port register takes it at P + 2), a WRITE with its encoded word,
+      // and nothing else does
       if (ON_STATE && (pm_en || pm_we)) assert (held && hold_req);
       if (ON_STATE) assert (pm_en == pm_req_2_q);
       if (ON_STATE) assert (pm_we == pm_write_2_q);

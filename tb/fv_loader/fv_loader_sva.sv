@@ -187,8 +187,9 @@ module fv_loader_sva
   config_t trk_cfg_q;
   logic trk_boundary_q;
   logic trk_read_q;
+  // Clocks since P + 1: the memory's output holds the word in the third, from P + 3 to P + 4
   logic [1:0] trk_read_clk_q;
-  logic [DATA_W+1:0] trk_word_q;
+  logic [DATA_W+1:0] trk_word_q;  // {ecc, byte} decoded from the memory's output then
   logic trk_after_hold_q;
   logic trk_after_run_q;
   logic trk_start;
@@ -243,7 +244,7 @@ module fv_loader_sva
           trk_read_q   <= held_i && hold_req_o && (trk_prog_q.op == PROG_READ);
         end
         if (trk_read_q && (trk_read_clk_q != 2'd3)) trk_read_clk_q <= trk_read_clk_q + 2'd1;
-        if (trk_read_q && (trk_read_clk_q == 2'd1)) trk_word_q <= decode(pm_rdata_i);
+        if (trk_read_q && (trk_read_clk_q == 2'd2)) trk_word_q <= decode(pm_rdata_i);
       end
     end
   end
@@ -450,7 +451,8 @@ module fv_loader_sva
     checks++;
   else $fatal(1, "cfg_o %04h after reset", cfg_o);
 
-  // Program memory only while held: a prog request held at P + 1 drives the port at P + 2
+  // Program memory only while held: a prog request held at P + 1 drives the port from P + 1
+  // (the memory's port register takes it at P + 2)
   memory_only_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pm_en_o || pm_we_o |-> held_i && hold_req_o)
     checks++;

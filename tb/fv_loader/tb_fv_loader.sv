@@ -109,11 +109,21 @@ module tb_fv_loader;
   assign boundary  = (mc == McClks - 1);
   assign rsp_ready = (rsp_fill < RspDepth);
 
-  // Program memory: one read per clock, data the clock after; now and then a stored word
-  // gets one or two bits flipped, so that reads return corrected and uncorrectable words
+  // Program memory (bedrock_progmem): a port register, then the macro, which stores a write
+  // and reads a word one clock after the port register took the request, the word on
+  // pm_rdata until the next edge (random in other clocks); now and then a stored word gets
+  // one or two bits flipped, so that reads return corrected and uncorrectable words
+  logic port_en_q;
+  logic port_we_q;
+  logic [PC_W-1:0] port_addr_q;
+  logic [PM_WORD_W-1:0] port_wdata_q;
   always_ff @(posedge clk) begin
-    if (pm_en && pm_we) memory[pm_addr] <= pm_wdata;
-    pm_rdata <= (pm_en && !pm_we) ? memory[pm_addr] : PM_WORD_W'($urandom);
+    port_en_q    <= pm_en && rst_n;
+    port_we_q    <= pm_we && rst_n;
+    port_addr_q  <= pm_addr;
+    port_wdata_q <= pm_wdata;
+    if (port_en_q && port_we_q) memory[port_addr_q] <= port_wdata_q;
+    pm_rdata <= (port_en_q && !port_we_q) ? memory[port_addr_q] : PM_WORD_W'($urandom);
     if ($urandom_range(0, 499) == 0) begin
       int unsigned addr = $urandom_range(0, 63);
       int unsigned bit_index = $urandom_range(0, PM_WORD_W - 1);
