@@ -730,7 +730,9 @@ cfg and prog (loader)
   RESET clears the stage and configuration registers, the take register, the hold queue,
   the memory unit and the completion queue at once; the configuration returns to its
   defaults whole, a memory word is written at one edge or not at all (section 13,
-  "Memories"), and no response is left half-pushed.
+  "Memories"), and no response is left half-pushed. A prog WRITE's word is stored at P + 3,
+  no later than the edge that writes its OK response into the cfg_rsp FIFO (P + 3 when it
+  is the head), so a WRITE whose response the fabric has seen is stored.
 
 WRITE latency budget
   Requirement: every WRITE accepted on cfg (valid and ready at a sys_clk edge) is in effect
@@ -1132,30 +1134,38 @@ n+1    the macro reads the word at ``addr`` when ``en`` (it is on rdata_o until 
        ``en`` and ``we``
 =====  ============================================================================
 
-The port register is the macro's only input: none of the macro's inputs ever changes except
-at an xtal_clk edge, RESET or not. Its address and data registers have no reset; its two
-enables clear synchronously, by rst_ni sampled at their edge. A macro whose CE or WE moved
-inside its setup or hold window (an asynchronous clear would move them at RESET's own time)
-may write some cells of the addressed word and not others. The port register's enables come
-from the owners' enable flops, which RESET clears asynchronously and so can only fall; its
-address and data come from the owners' datapath registers and the owner select, which have
-no reset and change only at xtal_clk edges. So, for a request the owners register at edge
-n-1:
+The port register holds the macro's only inputs: none of them ever changes except at an
+xtal_clk edge, RESET or not. Its address and data registers have no reset; its two enables
+clear synchronously, by rst_ni sampled at their edge. A macro whose CE or WE moved inside
+its setup or hold window (an asynchronous clear would move them at RESET's own time) may
+write some cells of the addressed word and not others. The port register's enables come
+from the owners' enable flops, which RESET clears asynchronously; its address and data come
+from the owners' datapath registers through the owner select, which have no reset and change
+only at xtal_clk edges. So, for a request the owners register at edge n-1:
 
-* registered while RESET's clear was still settling, its address or word may be unsettled,
-  but it reaches the port register at n, when rst_ni has been low for a whole period
-  (section 2 gives how long it stays low): dropped;
-* registered cleanly, it reaches the port register with its own address and word. With
-  rst_ni high at n it is performed whole at n+1, whatever RESET does after n. With RESET
-  asserted well before n, its enables are low at n: dropped. With RESET asserting close to
-  n, each enable flop samples a falling input like a synchronizer's first stage and has a
-  whole period to settle before the macro uses it (an MTBF argument, as for the data RAM's
-  write stage below; both enable flops carry the synthesis attribute of synchronizer flops).
-  Each settles to 0 or to its request, never to a request that was not made, so the macro
-  does the access whole, or nothing (CE low), or a read (WE low).
+* registered while RESET's clear was still settling (an owner's enable flop whose clear
+  meets that edge may pulse or settle late; the select, which samples held_o as RESET sets
+  it, may settle late too), its address or word may be unsettled, but it reaches the port
+  register at n, when rst_ni has been low for a whole period (section 2 gives how long it
+  stays low): dropped;
+* registered cleanly, it reaches the port register with its own address and word, and the
+  select that chose them settled at n-1. With rst_ni high at n it is performed whole at
+  n+1, whatever RESET does after n. With RESET asserted well before n, its enables are low
+  at n: dropped. With RESET asserting close to n, the enable flops' inputs only fall (the
+  owners' flops clear, rst_ni falls): each enable flop samples a falling input like a
+  synchronizer's first stage and has the rest of the period to settle before the macro uses
+  it, a whole period less the skew of the reset tree between the owners' flops and the port
+  register (an MTBF argument, as for the data RAM's write stage below; both enable flops
+  carry the synthesis attribute of synchronizer flops). Each settles to 0 or to its request,
+  never to a request that was not made, so the macro does the access whole, or nothing (CE
+  low, assuming, as for any SRAM, that WE has no effect without CE), or a read (WE low).
 
-A write in flight at RESET is therefore stored whole or not at all, and no other word
-changes.
+A select that flips at n, as RESET sets held_o, chooses the address of the access at n+1,
+which is dropped. A write that becomes a read, and any read performed after RESET, is
+harmless: the core is held and the loader's READ stages are cleared, so no one takes the
+word. A write in flight at RESET is therefore stored whole or not at all, and no other word
+changes. The port register has no clear: if xtal_clk stops while it holds an access, the
+macro performs that access, whole, at the first edge after the clock returns, RESET or not.
 
 The loader and the core share the port (``bedrock_mcu``): en_i and we_i are the OR of the
 two owners' enables (the loader's only while held, the core's only while running, never
@@ -1348,7 +1358,9 @@ memory's port register and the clock in which the memory's output holds the word
 are ``bedrock_ecc_dec`` of pm_rdata_i in that clock (the decode step ends in the completion
 queue at P + 4). busy_o: a port access or a READ in flight (a WRITE's clock in the memory's
 port register is not counted: a RUN waiting for it acts at the earliest on the edge that
-stores the word, and the core's first request reaches the port four edges after that).
+stores the word, and the core's first request reaches the port register four edges after
+that: held_o falls at an S28 edge, the select returns at S29, the request leaves at S0, the
+port register takes it at S1).
 
 ``bedrock_loader_cq #(RSP_DEPTH = 16)``: completion queue. ``clk_i, rst_ni, boundary_i,
 push_valid_i, push_rsp_i (rsp_beat_t), push_wait_i (cq_wait_e), push_slot_o,

@@ -929,6 +929,11 @@ module bedrock_core
           state_i == S_SCRUB_STAGE && running && fetch_q.ecc == ECC_CORRECTED |-> pm_we_o, clk_i,
           rst_ni)
   `ASSERT(write_back_at_fetch_address, pm_we_o |-> $stable(pm_addr_o), clk_i, rst_ni)
+  // The memory's output is defined only in the clock after its read: the S3 check reads it
+  // only then
+  `ASSERT(read_word_known_at_check,
+          (state_i == S_ECC_CHECK) && running && read_cycle |-> !$isunknown(pm_rdata_i), clk_i,
+          rst_ni)
   `ASSERT(status_only_after_a_read,
           fetch_q.ecc != ECC_CLEAN && state_i > S_ECC_CHECK |-> read_cycle, clk_i, rst_ni)
   `ASSERT(status_legal, fetch_q.ecc != ecc_status_e'(2'd3), clk_i, rst_ni)

@@ -106,9 +106,10 @@ module bedrock_loader_mem
   assign done_valid_o = word_valid_q;
   assign done_slot_o = word_slot_q;
   // busy_o ends with the port clock. A RUN that waited for it acts at the earliest on the edge
-  // at which the memory's port register hands a WRITE to the macro, and the core's first
-  // request reaches that register four edges later (hold request sampled at S27, held_o at
-  // S28, the select at S29, the request at S0), so the port register needs no count here
+  // at which the macro stores a WRITE, and the core's first request reaches the memory's port
+  // register four edges later (held_o falls at an S28 edge that samples the lowered hold
+  // request, the select returns at S29, the request at S0, the port register at S1), so the
+  // port register needs no count here
   assign busy_o = pm_en_q || read_stage_q || word_valid_q;
 
   assign pm_en_o = pm_en_q;
