@@ -66,7 +66,11 @@ dataram            unit   64 x 8, read-during-write
 ram_write_stage    unit   data RAM write stage at 6 x 8 into the data RAM, 3 x 13, 1 x 1: RESET in
                           the time step of, a few ps around and between a request's edges n, n+1,
                           n+2; back-to-back requests; requests changing at any moment
-progmem            unit   2,048 words, one clock of read latency
+progmem            unit   2,048 words written and read back two edges after the request, a
+                          write's own read returning the old word, en_i low; RESET low at the
+                          port register's edge (dropped) or only at the macro's edge
+                          (performed), pulses between edges, a clock stopped in RESET, contents
+                          kept through RESET
 ecc_codec          unit   encoder and decoder against the code, every error of weight 0..3
 sync_bit           unit   synchronizer, short pulses, resets in operation
 reset_sync         unit   short and long RESET pulses
@@ -77,7 +81,8 @@ conv_ctrl          unit   window table, tags, overrun, SEL AN mid-window
 sar_seq            unit   sample, eight steps MSB first, restart, result stall, four parameter
                           sets
 fv_*               unit   the formal properties as concurrent SVA in simulation (conv_ctrl,
-                          ecc_codec, evt_arbiter, irq_ctrl, loader, ram_write_stage, timing_gen)
+                          ecc_codec, evt_arbiter, irq_ctrl, loader, progmem, ram_write_stage,
+                          timing_gen)
 refmodel           model  the reference model against hand-computed results and programs
 core_programs      core   directed programs against the model (``core:<prog>``)
 core_random        core   20 random 256-instruction programs against the model
@@ -534,8 +539,7 @@ SC9    RAD between SEL AN and the first result:        top_conv                 
 =====  ==============================================  ========================  =========================================  ========
 id     row                                             tests                     cover points                               status
 =====  ==============================================  ========================  =========================================  ========
-SE1    extended Hamming code: encoder and decoder      ecc_codec, fv_ecc_codec,  \-                                         checked
-                                                       progmem
+SE1    extended Hamming code: encoder and decoder      ecc_codec, fv_ecc_codec   \-                                         checked
 SE2    single-bit error at each bit of the 13-bit      top_ecc                   cover_scrub_bit_0 .. _12,                  covered
        fetched word: corrected, written back at S10,                             cover_scrub_in_c1, cover_scrub_in_c2,
        MEM_CORRECTED                                                             cover_evt_mem_corrected
@@ -591,8 +595,9 @@ bedrock_sync_bit                   sync_bit                           \-
 bedrock_reset_sync/seq             reset_sync, reset_seq              \-
 bedrock_async_fifo                 async_fifo, make formal            \-
 bedrock_handshake                  handshake, make formal             \-
-bedrock_progmem, ecc_enc, ecc_dec  progmem, ecc_codec, fv_ecc_codec,  \-
-                                   dataram
+bedrock_progmem                    progmem, fv_progmem, make formal   cover_access_dropped_by_reset
+bedrock_ecc_enc, ecc_dec           ecc_codec, fv_ecc_codec            \-
+bedrock_dataram                    dataram                            \-
 bedrock_ram_write_stage            ram_write_stage,                   cover_request_dropped_by_reset
                                    fv_ram_write_stage, make formal,
                                    top_reset
