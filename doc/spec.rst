@@ -1165,7 +1165,9 @@ which is dropped. A write that becomes a read, and any read performed after RESE
 harmless: the core is held and the loader's READ stages are cleared, so no one takes the
 word. A write in flight at RESET is therefore stored whole or not at all, and no other word
 changes. The port register has no clear: if xtal_clk stops while it holds an access, the
-macro performs that access, whole, at the first edge after the clock returns, RESET or not.
+macro performs that access, whole, at the first edge after the clock returns, RESET or not;
+at power-up it holds no defined value until its first edge under RESET, so the macro's first
+edge may access an arbitrary word, whose contents are undefined at power-up anyway.
 
 The loader and the core share the port (``bedrock_mcu``): en_i and we_i are the OR of the
 two owners' enables (the loader's only while held, the core's only while running, never

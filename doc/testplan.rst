@@ -96,8 +96,9 @@ top_cover_conv     top    conv_clk far below the bound: busy start handshake, on
 top_evt_overflow   top    port_evt back-pressure: drops, overflow bit, FIFO occupancy model
 top_port_in        top    port_in beats sparse and in bursts against the IN loop
 top_reset          top    RESET mid-instruction, mid-load, mid-config, mid-readback, at a commit,
-                          in the clock of a prog WRITE's or a scrub's memory write, in S22..S26
-                          of a data RAM write (``ram_write_loop``)
+                          at a prog WRITE or a scrub write-back in the owner's register or in the
+                          memory's port register (just after an edge, mid-clock, just before the
+                          next edge), in S22..S26 of a data RAM write (``ram_write_loop``)
 top_cover_reset    top    RESET while running (entries, expander, conversion), with a HOLD or a
                           RUN waiting
 top_cover_hold     top    HOLD and RUN at random times against interrupt entries and pull-ups
@@ -294,9 +295,13 @@ SR2    a RESET shorter than a clock resets every       reset_sync, top_reset,   
 SR3    stream ready and valid low in reset             top_reset,                \-                                     checked
                                                        top_cover_reset
 SR4    after RESET: defaults, FIFOs empty, every       top_reset,                cover_reset_loader_*,                  covered
-       memory word old or new, data RAM kept; at the   top_cover_reset           cover_reset_in_loader_write_clock,
-       memory port RESET clears the enables at once,                             cover_reset_in_scrub_write_clock
-       address and write data hold until the edge
+       memory word old or new, data RAM kept; every    top_cover_reset,          cover_reset_in_*_write_clock,
+       program memory macro input changes only at      progmem, fv_progmem,      cover_access_dropped_by_reset
+       xtal_clk edges, also at and after RESET's       make formal
+       rise; what the port register holds at the rise
+       is performed whole at the next edge, and the
+       enables are low from there until an owner uses
+       the port again
 SR5    the core held after RESET until a cfg RUN       top_cover_reset,          cover_reset_while_held                 covered
                                                        top_loader
 SR6    HOLD at the next instruction boundary (S27 of   top_cover_hold,           cover_cfg_hold_ok                      covered
@@ -321,6 +326,16 @@ SR11   RESET in S22..S26 of a RAM-writing              top_reset                
        comes in S25 or later, one decoded at S24
        only in S26, each whole; other bytes as the
        model has them
+SR12   RESET at a prog WRITE and at a scrub            top_reset                 cover_reset_in_*_write_request_clock,  covered
+       write-back in each stage: in the owner's                                  cover_reset_in_*_write_clock,
+       register it is dropped (either value if RESET                             cover_reset_near_edge_with_write_*
+       comes within 20 ps before the port register's
+       edge), in the port register it is performed
+       whole; each just after an edge, mid-clock and
+       just before the next edge; the words read back
+       through the loader after a HOLD and compared
+       whole; no other word changes; the scrub
+       requested in S9, on the macro in S10
 =====  ==============================================  ========================  =====================================  ========
 
 4.2 Parameters (section 3)
@@ -548,9 +563,10 @@ SE3    uncorrectable fetch: no commit, held from the   top_ecc                  
                                                                                  cover_evt_mem_uncorrectable
 SE4    prog READ returns the corrected byte and its    top_ecc                   cover_prog_read_corrected,                 covered
        status, no write-back                                                     cover_prog_read_uncorrectable
-SE5    RESET during a scrub; in the clock of its       top_ecc (+reset_sweep),   cover_reset_during_scrub,                  covered
-       write-back the port's address and word hold     top_reset                 cover_reset_in_scrub_write_clock
-       until the edge
+SE5    RESET during a scrub: its write-back request    top_ecc (+reset_sweep),   cover_reset_during_scrub,                  covered
+       (S9) is dropped, in the memory's port register  top_reset                 cover_reset_in_scrub_write_clock,
+       (S10) it is stored whole; the macro's inputs                              cover_reset_in_scrub_write_request_clock
+       change only at xtal_clk edges
 =====  ==============================================  ========================  =========================================  ========
 
 4.9 Bad input (section 12)
@@ -579,7 +595,8 @@ SB10   RESET mid-instruction, mid-load, mid-config,    top_reset,               
                                                                                  cover_reset_loader_prog_read,
                                                                                  cover_reset_during_scrub,
                                                                                  cover_reset_in_loader_write_clock,
-                                                                                 cover_reset_in_scrub_write_clock
+                                                                                 cover_reset_in_scrub_write_clock,
+                                                                                 cover_reset_in_*_write_request_clock
 =====  ==============================================  ========================  =========================================  ========
 
 4.10 Unit interfaces (section 13)

@@ -1,12 +1,16 @@
 // Top-level RESET in operation: pulses of random width mid-instruction, -load, -config, -readback,
-// around a WRITE burst's boundary, racing a WRITE's commit, in a prog WRITE's, a scrub's or a data
-// RAM write. The memory port and the data RAM's inputs hold until the next xtal_clk edge; after it
-// configuration default, core held, pins released, words and RAM bytes old or new whole, responses
-// a whole prefix before RESET and one per request after it.
+// around a WRITE burst's boundary, racing a WRITE's commit, at a prog WRITE or a scrub write-back in
+// either stage before the memory, in a data RAM write. Memory and data RAM inputs change only at
+// xtal_clk edges; after RESET configuration default, core held, pins released, words and RAM bytes
+// old or new whole as predicted, responses a whole prefix before RESET and one per request after.
 `include "common/bedrock_tb_paths.svh"
 // The program memory macro's instance, whose port the RESET check watches
 `ifndef BEDROCK_TB_PROGMEM_MACRO
 `define BEDROCK_TB_PROGMEM_MACRO u_dut.u_progmem.u_macro
+`endif
+// The program memory wrapper, whose port register's request inputs tell the stage a write is in
+`ifndef BEDROCK_TB_PROGMEM
+`define BEDROCK_TB_PROGMEM u_dut.u_progmem
 `endif
 // The data RAM's instance, whose inputs and array the RESET check watches
 `ifndef BEDROCK_TB_DATARAM
@@ -35,8 +39,11 @@ module tb_top_reset;
     SCENARIOS
   } scenario_e;
 
-  localparam int unsigned EDGE_MARGIN_PS = 20;  // RESET this far from an xtal_clk edge
+  // RESET within this of an xtal_clk edge is near it; just before the memory's port register's
+  // edge it races that edge, and a request then may be taken or dropped (section 13)
+  localparam int unsigned EDGE_MARGIN_PS = 20;
   localparam int unsigned WRITE_WAIT_CLOCKS = 20_000;  // for the memory write RESET is aimed at
+  localparam int unsigned MACRO_W = 39;  // the program memory macro's word, of which 13 are used
   // The words of evt_burst.hex's endless loop (its operand bytes included), which the core
   // fetches again and again
   localparam int unsigned LOOP_FIRST = 'h001;
@@ -54,17 +61,42 @@ module tb_top_reset;
   ) env ();
 
   // The memory port around every RESET; the owner (core or loader) from the reference model's
-  // held state
+  // held state, and whether an owner may use the port again from the streams
   logic core_running = 1'b0;
-  top_reset_pm_watch u_pm_watch (
-      .clk_i    (env.xtal_clk),
-      .reset_i  (env.reset),
-      .running_i(core_running),
-      .en_i     (env.`BEDROCK_TB_PROGMEM_MACRO.ce_in),
-      .we_i     (env.`BEDROCK_TB_PROGMEM_MACRO.we_in),
-      .addr_i   (env.`BEDROCK_TB_PROGMEM_MACRO.addr_in),
-      .wdata_i  (env.`BEDROCK_TB_PROGMEM_MACRO.wd_in)
+  logic port_claimed = 1'b0;
+  top_reset_pm_watch #(
+      .NEAR_EDGE_PS(EDGE_MARGIN_PS)
+  ) u_pm_watch (
+      .clk_i      (env.xtal_clk),
+      .reset_i    (env.reset),
+      .running_i  (core_running),
+      .claimed_i  (port_claimed),
+      .req_en_i   (env.`BEDROCK_TB_PROGMEM.en_i),
+      .req_we_i   (env.`BEDROCK_TB_PROGMEM.we_i),
+      .req_addr_i (env.`BEDROCK_TB_PROGMEM.addr_i),
+      .req_wdata_i({{(MACRO_W - PM_WORD_W) {1'b0}}, env.`BEDROCK_TB_PROGMEM.wdata_i}),
+      .en_i       (env.`BEDROCK_TB_PROGMEM_MACRO.ce_in),
+      .we_i       (env.`BEDROCK_TB_PROGMEM_MACRO.we_in),
+      .addr_i     (env.`BEDROCK_TB_PROGMEM_MACRO.addr_in),
+      .wdata_i    (env.`BEDROCK_TB_PROGMEM_MACRO.wd_in)
   );
+
+  // An owner may use the memory port again once a prog beat (the loader) or a cfg RUN (the
+  // core) has been accepted after the last RESET rise; none is accepted while RESET is high
+  longint unsigned prog_at_rise = 0;
+  longint unsigned cfg_scan = 0;
+  always @(posedge env.reset) begin
+    port_claimed = 1'b0;
+    prog_at_rise = env.u_prog_src.accepted;
+    cfg_scan = env.u_cfg_src.accepted;
+  end
+  always @(negedge env.sys_clk) begin
+    if (env.u_prog_src.accepted > prog_at_rise) port_claimed = 1'b1;
+    while (cfg_scan < env.u_cfg_src.accepted) begin
+      if (env.u_cfg_src.accepted_q[cfg_scan].command == CMD_RUN) port_claimed = 1'b1;
+      cfg_scan++;
+    end
+  end
 
   // The data RAM's inputs and array around every RESET; what the write stage holds comes from
   // the timing model of the firmware RAM_WRITE_CUT runs (below)
@@ -202,6 +234,319 @@ module tb_top_reset;
   endfunction
 
   // -----------------------------------------------------------------------------------------
+  // Program memory writes RESET is aimed at: the round's writes, from the bench's model, each
+  // followed through the two stages before the macro (section 13, "Memories"): the request in
+  // its owner's register (a prog WRITE driven at P + 1, a scrub write-back requested in S9),
+  // then the memory's port register (P + 2, the S9 edge), stored at the edge after (P + 3, the
+  // S10 edge). The stages are read at the port register's inputs and at the macro's pins, for
+  // timing only; each address and word there is checked against the model's.
+  // -----------------------------------------------------------------------------------------
+  typedef enum int {
+    STAGE_REQUEST,  // in the owner's register: the port register takes it at the next edge
+    STAGE_PORT,  // in the port register: the macro performs it at the next edge
+    STAGES
+  } stage_e;
+  typedef enum int {
+    PHASE_AFTER_EDGE,   // at most EDGE_MARGIN_PS after the edge that began the clock
+    PHASE_MID,
+    PHASE_BEFORE_EDGE,  // at most EDGE_MARGIN_PS before the next edge
+    PHASES
+  } phase_e;
+  typedef enum int {
+    OWNER_LOADER,
+    OWNER_SCRUB,
+    OWNERS
+  } owner_e;
+  // What a word must hold after the round's RESET: the general rule (old unless confirmed, or
+  // new if sent), or as the stage RESET hit predicts
+  typedef enum int {
+    PREDICT_ANY,
+    PREDICT_OLD,
+    PREDICT_NEW,
+    PREDICT_EITHER
+  } predict_e;
+
+  typedef struct {
+    int unsigned addr;
+    logic [PM_WORD_W-1:0] word;
+    longint request_clock;  // the clock (numbered by the edge that began it) in each stage
+    longint port_clock;  // -1: not (yet) seen there
+  } cut_write_t;
+
+  cut_write_t cut_writes[$];
+  int unsigned request_order[$];  // indices into cut_writes, in the order of their requests
+  int unsigned port_order[$];
+  bit cut_in_order = 0;  // loader: the writes come in request order
+  bit cut_scrub = 0;  // scrub: each request in S9
+  bit tracking = 0;
+  string track_error = "";  // the first mismatch, reported after the round's RESET
+  predict_e pm_predict[PROG_WORDS];
+  bedrock_tb_loader_model readback_model = new();
+  int unsigned cut_rounds[OWNERS] = '{default: 0};
+  int unsigned aimed[OWNERS][STAGES][PHASES] = '{default: '{default: '{default: 0}}};
+  longint unsigned tracked_requests = 0;  // requests and port writes followed, all as modelled
+  longint unsigned tracked_ports = 0;
+  int unsigned words_new = 0;  // aimed-at rounds' words new as predicted
+  int unsigned words_old = 0;  // old as predicted
+  int unsigned racing_new = 0;  // requests racing the port register's edge: taken
+  int unsigned racing_old = 0;  // dropped
+  int unsigned words_same = 0;  // old and new the same word: either
+  int unsigned words_read_back = 0;
+
+  string owner_text[OWNERS] = '{"loader", "scrub"};
+  string stage_text[STAGES] = '{"request", "port register"};
+  string phase_text[PHASES] = '{"just after the edge", "mid-clock", "just before the edge"};
+
+  initial foreach (pm_predict[i]) pm_predict[i] = PREDICT_ANY;
+
+  function automatic void start_cut(bit in_order, bit scrub);
+    cut_writes.delete();
+    request_order.delete();
+    port_order.delete();
+    cut_in_order = in_order;
+    cut_scrub = scrub;
+    track_error = "";
+    tracking = 1;
+  endfunction
+
+  function automatic void add_cut_write(int unsigned addr, logic [PM_WORD_W-1:0] word);
+    cut_writes.push_back('{addr: addr, word: word, request_clock: -1, port_clock: -1});
+  endfunction
+
+  function automatic void track_note(string what);
+    if (track_error == "") track_error = $sformatf("%0t ps: %s", $realtime, what);
+  endfunction
+
+  // Just after each edge of a round with aimed RESET: what each stage holds in the clock that
+  // edge began
+  function automatic void track_stages();
+    longint clock = longint'(env.xtal_edges);
+    bit req_write = env.`BEDROCK_TB_PROGMEM.en_i === 1'b1 && env.`BEDROCK_TB_PROGMEM.we_i === 1'b1;
+    int unsigned req_addr = int'(env.`BEDROCK_TB_PROGMEM.addr_i);
+    logic [PM_WORD_W-1:0] req_word = env.`BEDROCK_TB_PROGMEM.wdata_i;
+    bit port_write = env.`BEDROCK_TB_PROGMEM_MACRO.ce_in === 1'b1 &&
+        env.`BEDROCK_TB_PROGMEM_MACRO.we_in === 1'b1;
+    int unsigned port_addr = int'(env.`BEDROCK_TB_PROGMEM_MACRO.addr_in);
+    logic [MACRO_W-1:0] port_word = env.`BEDROCK_TB_PROGMEM_MACRO.wd_in;
+    bit taken = 0;
+    int found = -1;
+    // A request of the clock before is in the port register from this clock's edge, whole
+    foreach (cut_writes[i]) begin
+      if (cut_writes[i].request_clock == clock - 1) begin
+        if (port_write && port_addr == cut_writes[i].addr &&
+            port_word === MACRO_W'(cut_writes[i].word)) begin
+          cut_writes[i].port_clock = clock;
+          port_order.push_back(i);
+          tracked_ports++;
+          taken = 1;
+        end else begin
+          track_note($sformatf(
+                     "write request %04h to %03h, not on the memory's port in the next clock: %s",
+                     cut_writes[i].word,
+                     cut_writes[i].addr,
+                     $sformatf(
+                         "we %b %010h to %03h", port_write, port_word, port_addr
+                     )
+                     ));
+        end
+      end
+    end
+    if (port_write && !taken)
+      track_note($sformatf(
+                 "write %010h to %03h on the memory's port without its request in the clock before",
+                 port_word,
+                 port_addr
+                 ));
+    if (req_write) begin
+      if (cut_in_order) begin
+        if (request_order.size() < cut_writes.size() &&
+            cut_writes[request_order.size()].addr == req_addr)
+          found = request_order.size();
+      end else begin
+        foreach (cut_writes[i])
+        if (found < 0 && cut_writes[i].request_clock < 0 && cut_writes[i].addr == req_addr)
+          found = i;
+      end
+      if (found < 0 || req_word !== cut_writes[found].word) begin
+        track_note($sformatf(
+                   "write request %04h to %03h is no write the model expects next (%0d of %0d seen)",
+                   req_word,
+                   req_addr,
+                   request_order.size(),
+                   cut_writes.size()
+                   ));
+      end else begin
+        cut_writes[found].request_clock = clock;
+        request_order.push_back(found);
+        tracked_requests++;
+        if (cut_scrub && env.state_after(env.xtal_edges) != 9)
+          track_note($sformatf(
+                     "scrub write-back request for %03h in S%0d, not S9",
+                     req_addr,
+                     env.state_after(
+                         env.xtal_edges
+                     )
+                     ));
+      end
+    end
+  endfunction
+
+  always @(posedge env.xtal_clk) begin
+    if (tracking) begin
+      #1;
+      if (tracking) track_stages();
+    end
+  end
+
+  // What each of the round's words must hold after a RESET at offset_ps into clock: a write
+  // in the port register (or through it) is performed whole at the next edge; a request in its
+  // owner's register is dropped, or either when RESET races the port register's edge; a later
+  // one never reaches the memory
+  function automatic void predict_cut(longint clock, int unsigned offset_ps);
+    bit racing = (env.u_xtal_gen.period_ps - offset_ps <= EDGE_MARGIN_PS);
+    foreach (cut_writes[i]) begin
+      if (cut_writes[i].port_clock >= 0 && cut_writes[i].port_clock <= clock)
+        pm_predict[cut_writes[i].addr] = PREDICT_NEW;
+      else if (cut_writes[i].request_clock == clock)
+        pm_predict[cut_writes[i].addr] = racing ? PREDICT_EITHER : PREDICT_OLD;
+      else pm_predict[cut_writes[i].addr] = PREDICT_OLD;
+    end
+  endfunction
+
+  // RESET while a write of the round not yet in that stage when the wait begins (chosen at
+  // random among them) is in the stage: just after the edge that put it there, mid-clock, or
+  // just before the next edge, the offset random within each
+  task automatic reset_in_write(owner_e owner, stage_e stage, phase_e phase);
+    int unsigned period = env.u_xtal_gen.period_ps;
+    int unsigned offset_ps;
+    int unsigned clocks = 0;
+    int unsigned target;
+    int unsigned seen;
+    bit hit = 0;
+    longint clock;
+    case (phase)
+      PHASE_AFTER_EDGE: offset_ps = $urandom_range(EDGE_MARGIN_PS, 3);
+      PHASE_MID: offset_ps = $urandom_range(period - EDGE_MARGIN_PS - 1, EDGE_MARGIN_PS + 1);
+      default: offset_ps = period - $urandom_range(EDGE_MARGIN_PS, 1);
+    endcase
+    // Polled after the tracker's look at each clock
+    @(posedge env.xtal_clk);
+    #2;
+    seen = (stage == STAGE_REQUEST) ? request_order.size() : port_order.size();
+    env.check(seen < cut_writes.size(), $sformatf(
+              "all %0d writes of the round past stage %s before RESET could be aimed",
+              cut_writes.size(),
+              stage_text[stage]
+              ));
+    target = $urandom_range(cut_writes.size(), seen + 1);
+    forever begin
+      clock = longint'(env.xtal_edges);
+      if (stage == STAGE_REQUEST)
+        hit = request_order.size() >= target &&
+            cut_writes[request_order[target-1]].request_clock == clock;
+      else
+        hit = port_order.size() >= target && cut_writes[port_order[target-1]].port_clock == clock;
+      if (hit || clocks >= WRITE_WAIT_CLOCKS) break;
+      if ((stage == STAGE_REQUEST ? request_order.size() : port_order.size()) >= target) break;
+      @(posedge env.xtal_clk);
+      #2;
+      clocks++;
+    end
+    // A mismatch against the model is reported after the RESET (check_after_reset), so that a
+    // RESET aimed at a write still shows what the port does at it
+    env.check(hit, $sformatf(
+              "%s write %0d of %0d awaited in stage %s, not seen there after %0d clocks; %s",
+              owner_text[owner],
+              target,
+              cut_writes.size(),
+              stage_text[stage],
+              clocks,
+              track_error == "" ? "the writes so far as the model has them" : track_error
+              ));
+    #(env.xtal_edge_time + real'(offset_ps) - $realtime);
+    predict_cut(clock, offset_ps);
+    if ($test$plusargs("debug"))
+      $display(
+          "%0t RESET at %s write %0d of %0d in stage %s, %0d ps into the clock",
+          $realtime,
+          owner_text[owner],
+          target,
+          cut_writes.size(),
+          stage_text[stage],
+          offset_ps
+      );
+    aimed[owner][stage][phase]++;
+    tracking = 0;
+    pulse_reset();
+    // The watcher, from the port register's inputs and the macro's pins, saw the same
+    env.check(
+        (stage == STAGE_REQUEST ? u_pm_watch.last_request_write :
+                                        u_pm_watch.last_port_write) &&
+                  u_pm_watch.last_scrub == (owner == OWNER_SCRUB),
+        $sformatf(
+        "RESET aimed at a %s write in stage %s: the port watcher saw %s",
+        owner_text[owner],
+        stage_text[stage],
+        $sformatf(
+            "a request %0d, a write on the port %0d, scrub %0d",
+            u_pm_watch.last_request_write,
+            u_pm_watch.last_port_write,
+            u_pm_watch.last_scrub
+        )
+        ));
+  endtask
+
+  // The round's words through the loader after a HOLD: each prog READ's response as the
+  // predicted word gives it (the corrected byte and its status), old or new when either may be
+  function automatic bedrock_tb_loader_model::rsp_expect_t read_expect(int unsigned addr,
+                                                                       logic [PM_WORD_W-1:0] word);
+    bit written;
+    readback_model.cfg = env.loader_model.cfg;
+    readback_model.held = env.loader_model.held;
+    readback_model.mem_error = env.loader_model.mem_error;
+    readback_model.set_stored(addr, word);
+    return readback_model.prog_expect('{op: PROG_READ, addr: PC_W'(addr), data: '0}, written);
+  endfunction
+
+  task automatic read_back_cut_words();
+    rsp_beat_t rsp;
+    rsp_expect_t expect_old;
+    rsp_expect_t expect_new;
+    int unsigned addr;
+    bit ok;
+    env.hold();
+    foreach (cut_writes[i])
+      env.u_prog_src.push('{op: PROG_READ, addr: PC_W'(cut_writes[i].addr), data: 8'($urandom)});
+    foreach (cut_writes[i]) begin
+      addr = cut_writes[i].addr;
+      expect_old = read_expect(addr, pm_old[addr]);
+      expect_new = read_expect(addr, bedrock_tb_loader_model::ecc_encode(pm_new[addr]));
+      env.prog_recv(rsp);
+      case (pm_predict[addr])
+        PREDICT_OLD: ok = bedrock_tb_loader_model::agrees(rsp, expect_old);
+        PREDICT_NEW: ok = bedrock_tb_loader_model::agrees(rsp, expect_new);
+        default:
+        ok = bedrock_tb_loader_model::agrees(rsp, expect_old) ||
+            bedrock_tb_loader_model::agrees(rsp, expect_new);
+      endcase
+      env.check(ok, $sformatf(
+                "prog READ of %03h after RESET (%s): %s, expected %s",
+                addr,
+                pm_predict[addr].name(),
+                bedrock_tb_loader_model::text(
+                    rsp
+                ),
+                pm_predict[addr] == PREDICT_NEW ? bedrock_tb_loader_model::text(
+                    expect_new.rsp
+                ) : bedrock_tb_loader_model::text(
+                    expect_old.rsp
+                )
+                ));
+      words_read_back++;
+    end
+  endtask
+
+  // -----------------------------------------------------------------------------------------
   // RESET and the checks after it
   // -----------------------------------------------------------------------------------------
   task automatic pulse_reset();
@@ -332,6 +677,8 @@ module tb_top_reset;
         pm_new[prog_after[i].addr] = prog_after[i].data;
         pm_sent[prog_after[i].addr] = 1;
         pm_confirmed[prog_after[i].addr] = 1;
+        if (pm_predict[prog_after[i].addr] != PREDICT_ANY)
+          pm_predict[prog_after[i].addr] = PREDICT_NEW;
       end
       env.prog_recv(rsp);
       env.check(bedrock_tb_loader_model::agrees(rsp, expected), $sformatf(
@@ -352,6 +699,11 @@ module tb_top_reset;
     bit                        run_after_reset;
     bit                        cfg_after_reset;
     logic      [PM_WORD_W-1:0] word;
+    bit                        is_old;
+    bit                        is_new;
+    // A mismatch of the aimed-at writes against the model, held until the RESET was checked
+    env.check(track_error == "", track_error);
+    tracking = 0;
     // Let what the sources still held go through, then the responses settle
     while (env.u_cfg_src.pending_q.size() > 0 || env.u_prog_src.pending_q.size() > 0)
       @(posedge env.sys_clk);
@@ -372,25 +724,52 @@ module tb_top_reset;
     env.cfg_request(make_cfg(CMD_READ), rsp);
     if (!cfg_after_reset)
       env.check(rsp.held && rsp.cfg == CONFIG_DEFAULT, "configuration after RESET");
-    // Program memory, timing-free through the memory model: old or new, check bits included
+    // The words RESET was aimed at, read back through the loader
+    if (cut_writes.size() > 0) begin
+      env.check(!run_after_reset, "a RUN after RESET: the aimed-at words cannot be read back");
+      read_back_cut_words();
+    end
+    // Program memory, timing-free through the memory model: old or new, check bits included,
+    // and for the aimed-at words the one the stage RESET hit predicts
     for (int unsigned addr = 0; addr < PROG_WORDS; addr++) begin
-      word = env.pm_peek_word(addr);
-      env.check(
-          (word === pm_old[addr] && !pm_confirmed[addr]) ||
-                (pm_sent[addr] && word === bedrock_tb_loader_model::ecc_encode(
-          pm_new[addr])), $sformatf(
-          "word %03h is %04h: old %04h, new %02h, sent %0d, confirmed %0d",
-          addr,
-          word,
-          pm_old[addr],
-          pm_new[addr],
-          pm_sent[addr],
-          pm_confirmed[addr]
-          ));
+      word   = env.pm_peek_word(addr);
+      is_old = (word === pm_old[addr]);
+      is_new = pm_sent[addr] && word === bedrock_tb_loader_model::ecc_encode(pm_new[addr]);
+      env.check((is_old && !pm_confirmed[addr]) || is_new, $sformatf(
+                "word %03h is %04h: old %04h, new %02h, sent %0d, confirmed %0d",
+                addr,
+                word,
+                pm_old[addr],
+                pm_new[addr],
+                pm_sent[addr],
+                pm_confirmed[addr]
+                ));
+      if (pm_predict[addr] != PREDICT_ANY) begin
+        env.check(
+            (pm_predict[addr] != PREDICT_OLD || is_old) &&
+                      (pm_predict[addr] != PREDICT_NEW || is_new),
+            $sformatf(
+            "word %03h is %04h after RESET, predicted %s: old %04h, new %04h",
+            addr,
+            word,
+            pm_predict[addr].name(),
+            pm_old[addr],
+            bedrock_tb_loader_model::ecc_encode(
+                pm_new[addr]
+            )
+            ));
+        if (is_old && is_new) words_same++;
+        else if (pm_predict[addr] == PREDICT_EITHER && is_new) racing_new++;
+        else if (pm_predict[addr] == PREDICT_EITHER) racing_old++;
+        else if (is_new) words_new++;
+        else words_old++;
+        pm_predict[addr] = PREDICT_ANY;
+      end
       pm_old[addr] = word;
       pm_sent[addr] = 0;
       pm_confirmed[addr] = 0;
     end
+    cut_writes.delete();
   endtask
 
   // RESET a random time after now: within max_clocks xtal_clk, at a random phase
@@ -411,30 +790,6 @@ module tb_top_reset;
         env.u_xtal_gen.period_ps - 20,
         20
     )) - $realtime);
-    pulse_reset();
-  endtask
-
-  // Clocks with a memory write in flight (enable and write enable up at the port, taken at the
-  // next edge), counted just after their edge; the port is read for timing only
-  longint unsigned write_clocks = 0;
-  always @(posedge env.xtal_clk) begin
-    #(EDGE_MARGIN_PS);
-    if (env.`BEDROCK_TB_PROGMEM_MACRO.ce_in === 1'b1 &&
-        env.`BEDROCK_TB_PROGMEM_MACRO.we_in === 1'b1)
-      write_clocks++;
-  end
-
-  // RESET in the clock of memory write number target, at a random phase
-  task automatic reset_in_write(longint unsigned target);
-    int unsigned clocks = 0;
-    while (write_clocks < target && clocks < WRITE_WAIT_CLOCKS) begin
-      @(posedge env.xtal_clk);
-      #(EDGE_MARGIN_PS + 1);
-      clocks++;
-    end
-    env.check(write_clocks == target, $sformatf(
-              "memory write %0d awaited, %0d seen after %0d clocks", target, write_clocks, clocks));
-    #($urandom_range(env.u_xtal_gen.period_ps - 2 * EDGE_MARGIN_PS - 1));
     pulse_reset();
   endtask
 
@@ -766,26 +1121,32 @@ module tb_top_reset;
         reset_within(1500);
       end
       LOAD_WRITE_CUT: begin
+        // prog WRITEs to distinct addresses, often back to back: RESET with one in its stage
+        // (the stages in turn, then the phase), the one before or after it in the other
         int unsigned order[PROG_WORDS];
         int unsigned words = $urandom_range(40, 1);
-        longint unsigned first;
+        prog_beat_t write_beat;
         env.hold();
         start_round();
         foreach (order[i]) order[i] = i;
         order.shuffle();
-        first = write_clocks;
-        for (int unsigned index = 0; index < words; index++)
-        post_prog('{op: PROG_WRITE, addr: PC_W'(order[index]), data: 8'($urandom)});
-        reset_in_write(first + $urandom_range(words, 1));
+        start_cut(1, 0);
+        for (int unsigned index = 0; index < words; index++) begin
+          write_beat = '{op: PROG_WRITE, addr: PC_W'(order[index]), data: 8'($urandom)};
+          add_cut_write(order[index], bedrock_tb_loader_model::ecc_encode(write_beat.data));
+          post_prog(write_beat);
+        end
+        reset_in_write(OWNER_LOADER, stage_e'(cut_rounds[OWNER_LOADER] % 2),
+                       phase_e'((cut_rounds[OWNER_LOADER] / 2) % 3));
+        cut_rounds[OWNER_LOADER]++;
       end
       SCRUB_WRITE_CUT: begin
         // Single-bit errors in words of the running loop: the first fetch of each is corrected
-        // and written back; RESET in the clock of one of those write-backs. A damaged word is
-        // its old value, its corrected one its new value.
+        // and written back; RESET with one of those write-backs in its stage (the stages in
+        // turn, then the phase). A damaged word is its old value, its corrected one its new.
         int unsigned order[LOOP_LAST-LOOP_FIRST+1];
         int unsigned words = $urandom_range(4, 1);
         logic [PM_WORD_W-1:0] damaged;
-        longint unsigned first;
         quiet = 0;
         env.load_hex("evt_burst.hex", 0);
         foreach (order[i]) order[i] = LOOP_FIRST + i;
@@ -800,9 +1161,13 @@ module tb_top_reset;
         for (int unsigned addr = 0; addr < PROG_WORDS; addr++)
         pm_old[addr] = env.pm_peek_word(addr);
         start_round();
-        first = write_clocks;
+        start_cut(0, 1);
+        for (int unsigned index = 0; index < words; index++)
+        add_cut_write(order[index], bedrock_tb_loader_model::ecc_encode(pm_new[order[index]]));
         env.run();
-        reset_in_write(first + $urandom_range(words, 1));
+        reset_in_write(OWNER_SCRUB, stage_e'(cut_rounds[OWNER_SCRUB] % 2),
+                       phase_e'((cut_rounds[OWNER_SCRUB] / 2) % 3));
+        cut_rounds[OWNER_SCRUB]++;
       end
       RAM_WRITE_CUT: begin
         quiet = 0;
@@ -938,10 +1303,41 @@ module tb_top_reset;
              responses_before, responses_lost);
     $display("READs answered before RESET: %0d clean, %0d corrected, %0d uncorrectable",
              reads_by_status[0], reads_by_status[1], reads_by_status[2]);
-    $display("memory port at RESET: %0d checked (%0d %s, %0d %s, %0d %s, %0d %s), %0d %s",
-             u_pm_watch.windows, u_pm_watch.cut_loader_writes, "loader writes",
-             u_pm_watch.cut_scrub_writes, "scrub writes", u_pm_watch.cut_reads, "reads",
-             u_pm_watch.cut_idle, "idle", u_pm_watch.coincident, "at an edge, not checked");
+    $display("memory port at RESET: %0d checked, %0d %s; %s", u_pm_watch.windows,
+             u_pm_watch.coincident, "in an edge's time step",
+             $sformatf("%0d loader writes, %0d scrub writes on the macro's port (%0d %s); %s",
+                       u_pm_watch.cut_loader_writes, u_pm_watch.cut_scrub_writes,
+                       u_pm_watch.cut_near_edge_writes, "just before the macro's edge",
+                       $sformatf(
+                           "%0d loader, %0d scrub write requests a stage earlier (%0d %s, %s",
+                           u_pm_watch.cut_loader_requests, u_pm_watch.cut_scrub_requests,
+                           u_pm_watch.cut_near_edge_requests,
+                           "just before the port register's edge",
+                           $sformatf("%0d of them taken); %0d %s; %0d reads, %0d idle",
+                                     u_pm_watch.near_requests_kept, u_pm_watch.cut_both,
+                                     "with both", u_pm_watch.cut_reads, u_pm_watch.cut_idle))));
+    $display("memory port after RESET: %0d edges with the enables low as required",
+             u_pm_watch.held_edges);
+    for (int owner = 0; owner < OWNERS; owner++)
+    $display(
+        "RESET aimed at %s writes (after the edge, mid-clock, before the edge): %s",
+        owner_text[owner],
+        $sformatf(
+            "in the request stage %0d %0d %0d, in the port register %0d %0d %0d",
+            aimed[owner][STAGE_REQUEST][PHASE_AFTER_EDGE],
+            aimed[owner][STAGE_REQUEST][PHASE_MID],
+            aimed[owner][STAGE_REQUEST][PHASE_BEFORE_EDGE],
+            aimed[owner][STAGE_PORT][PHASE_AFTER_EDGE],
+            aimed[owner][STAGE_PORT][PHASE_MID],
+            aimed[owner][STAGE_PORT][PHASE_BEFORE_EDGE]
+        )
+    );
+    $display("their words: %0d new and %0d old as predicted, %0d racing the edge (%0d %s), %s",
+             words_new, words_old, racing_new + racing_old, racing_new, "taken",
+             $sformatf("%0d old and new the same; %0d read back through the loader; %s",
+                       words_same, words_read_back,
+                       $sformatf("%0d requests and %0d port writes followed as modelled",
+                                 tracked_requests, tracked_ports)));
     env.check(race_after > 0 && race_before > 0, "a commit race was never hit");
     env.check(burst_committed > 0 && burst_cut > 0, "RESET never fell on both sides of a burst");
     env.check(u_pm_watch.windows + u_pm_watch.coincident == env.u_reset_drv.pulses, $sformatf(
@@ -949,8 +1345,25 @@ module tb_top_reset;
               env.u_reset_drv.pulses,
               u_pm_watch.windows + u_pm_watch.coincident
               ));
-    env.check(u_pm_watch.cut_loader_writes > 0 && u_pm_watch.cut_scrub_writes > 0,
-              "RESET never came in the clock of a loader write and of a scrub write");
+    env.check(
+        u_pm_watch.cut_loader_writes > 0 && u_pm_watch.cut_scrub_writes > 0 &&
+                  u_pm_watch.cut_loader_requests > 0 && u_pm_watch.cut_scrub_requests > 0 &&
+                  u_pm_watch.cut_near_edge_writes > 0 && u_pm_watch.cut_near_edge_requests > 0,
+        {
+        "RESET never came with a loader or a scrub write on the memory's port or with its ",
+        "request a stage earlier, or never just before the edge with one of them"
+        });
+    env.check(u_pm_watch.held_edges > 0, "the memory's enables were never checked after RESET");
+    foreach (aimed[owner, stage, phase])
+    env.check(aimed[owner][stage][phase] > 0, $sformatf(
+              "RESET never aimed at a %s write in stage %s, %s",
+              owner_text[owner],
+              stage_text[stage],
+              phase_text[phase]
+              ));
+    env.check(tracked_requests > 0 && tracked_ports > 0, "no aimed-at write was followed");
+    env.check(words_new > 0 && words_old > 0 && racing_new + racing_old > 0,
+              "aimed RESETs never left a word new, one old and one racing the edge");
     $display("data RAM at RESET: %0d checked (%0d %s, %0d %s, %0d %s; %0d %s, %0d %s, %0d %s; %s",
              u_ram_watch.windows, u_ram_watch.cut_at_inputs, "writes at its inputs",
              u_ram_watch.cut_stored_new, "stored new", u_ram_watch.cut_near_edge,

@@ -33,6 +33,10 @@ One line each: what, and why. Tests that fail stay in the suite and are listed h
   little of it (lint, test and elab alone went from 3.3 to about 12.5 minutes for nearly the
   same tests), which points to a slower machine that day (not examined further); the
   2-core time (52.5 minutes before) was not measured again.
+- Verilator 5.052 was seen to let an `always @(negedge clk)` block miss a falling edge when
+  another process resumed from a delay in that time step and then waited on the rising
+  edge. tb/progmem keeps its RESET changes off the falling edge and fails if its mid-clock
+  and end-of-clock comparison counts differ; the other benches were not examined for it.
 - Tests that read `tests/cases` (and tb/refmodel, which reads `tb/core_programs/runs`) find
   them by walking up from their run folder, so a `BUILD` folder outside the repository fails
   them; the default `build/` works.
@@ -59,22 +63,12 @@ One line each: what, and why. Tests that fail stay in the suite and are listed h
   acts). No response then carries the error; only the port_evt event (or, with the event FIFO
   full, its overflow bit) reports it, and the firmware restarts at 000H. A design change would
   let a RUN's response carry the flag as it stood when the RUN acted.
-- Program memory and RESET: RESET's asserting edge clears only the port's enables, while
-  address, write data and owner move only at clock edges (specification, "Memories"). The
-  enables still come off RESET's asynchronous path (false path in flow/constraints.sdc), so
-  "a write in flight is stored whole or not at all" assumes the memory macro either writes
-  the addressed word or leaves it when CE or WE breaks its setup or hold; the ASAP7 fakeram
-  macro is a stand-in, and this needs the real macro's data. The data RAM no longer has this
-  weakness (its write goes through the two-stage write stage, whose enables clear only at a
-  clock edge); the program memory port does not use that stage because on the one-port macro
-  a write moved one clock later would meet the next access (the core's fetch timing and the
-  loader's pipeline would change), and a commit stage on the falling edge would break the
-  all-rising-edge design. A full mend is a design change not made.
-- The data RAM write stage's commit enable samples rst_ni as it falls, like a one-flop
-  synchronizer with a whole xtal_clk period to resolve; "stored whole or not at all" is an
-  MTBF argument there, not a certainty, and simulation has no metastability model. RESET
-  pulses narrower than the specification's 400 ps minimum are outside it; the zero-delay
-  tests still use pulses down to 100 ps, which every flop sees whole.
+- The data RAM write stage's commit enable and the program memory port register's two
+  enables sample rst_ni as it falls, like a one-flop synchronizer with a whole xtal_clk
+  period to resolve; "stored whole or not at all" is an MTBF argument there, not a
+  certainty, and simulation has no metastability model. RESET pulses narrower than the
+  specification's 400 ps minimum are outside it; the zero-delay tests still use pulses down
+  to 100 ps, which every flop sees whole.
 - Companion blocks (`make synth-<block>`, floorplan stage): with the minimum port delays and
   the 20 ps hold margin, worst hold at the fast corner is negative before the flow's hold
   repair and with ideal clocks (exp8243 -15.4, ppi -16.5, supervisor -16.5, scanner -16.5 ps:
