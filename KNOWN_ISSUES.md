@@ -28,11 +28,13 @@ One line each: what, and why. Tests that fail stay in the suite and are listed h
   specifications and the MCU's handshake latencies is never exercised.
 - The 6-core and 2-core CI times in the README were measured with the run pinned to that
   share of this 8-core machine, the two side by side, not on 6- or 2-core machines.
-- CI on this code took 43.7 minutes alone on 8 cores, over the half hour the requirements aim
-  at; the previous code took 13.4 on the same kind of machine. The added tests account for
-  little of it (lint, test and elab alone went from 3.3 to about 12.5 minutes for nearly the
-  same tests), which points to a slower machine that day (not examined further); the
-  2-core time (52.5 minutes before) was not measured again.
+- CI on this code took 42.6 minutes on 8 cores (lint, test and elab 10.1; formal and coverage
+  21.9; mutants 10.7; 292 minutes of user CPU time), beside a single-threaded
+  `make random-long` for its first 10 minutes: over the half hour the requirements aim at.
+  The release before last took 13.4 minutes on the same kind of machine with nearly the same
+  tests, which points to a slower machine on these days (not examined further). The 2-core
+  time (52.5 minutes on that earlier code) was not measured again; if this run's CPU time
+  held on 2 cores, it would take more than the 120 minutes allowed.
 - Verilator 5.052 was seen to let an `always @(negedge clk)` block miss a falling edge when
   another process resumed from a delay in that time step and then waited on the rising
   edge. tb/progmem keeps its RESET changes off the falling edge and fails if its mid-clock

@@ -76,9 +76,13 @@ gives the share), two runs side by side: on 6 cores 17.9 minutes (lint, test and
 formal and coverage 9.0; mutants 4.5: 70 faults and 19 baselines in 272 s); on 2 cores
 52.5 minutes (lint, test and elab 12.3; formal and coverage 26.5; mutants 13.7). Alone on
 all 8 cores, on that code: 13.4 minutes (3.3; 6.5; 3.7). Those runs were of the previous
-release's code. On this code, on the same 8-core machine: 43.7 minutes alone (lint, test and
-elab about 12.5, most of it beside one `make gls`; formal and coverage about 21.5; mutants
-9.6), and 63.4 minutes beside a `make pnr`; the 2-core time was not measured again. The requirements aim at half an hour on 8 cores and allow 120 minutes on 2.
+release's code. On the previous release's code, on the same 8-core machine: 43.7 minutes
+alone (lint, test and elab about 12.5; formal and coverage about 21.5; mutants 9.6). On this
+code: 42.6 minutes (lint, test and elab 10.1; formal and coverage 21.9; mutants 10.7; 292
+minutes of user CPU time), beside a single-threaded `make random-long` for its first 10
+minutes, and 59.0 minutes beside the end of a `make pnr`, a `make gls` and that
+`make random-long`; the 2-core time was not measured again. The requirements aim at half an
+hour on 8 cores and allow 120 minutes on 2.
 
 ## Measured figures
 
@@ -90,7 +94,7 @@ Each figure names the make target that printed it; targets are the requirements'
 | --- | --- | --- | --- |
 | ALE period, every machine cycle of every core-level program | exactly 30 xtal_clk | min 30, max 30 | `make test-core_programs` |
 | instructions whose cycle count matches the model, every directed program | all | all (0 errors) | `make test-core_programs`, `make test-top_programs` |
-| random 256-instruction programs matching the model in every instruction's cycle count and effects, top level, 2,000 programs | at least 98% | 2,000 of 2,000 (100%), 1,296,428 instructions, 9,411 interrupt entries | `make random-long` (re-run on this RTL: 29 minutes beside a `make pnr`; 14 alone before) |
+| random 256-instruction programs matching the model in every instruction's cycle count and effects, top level, 2,000 programs | at least 98% | 2,000 of 2,000 (100%), 1,296,428 instructions, 9,411 interrupt entries | `make random-long` (re-run on this RTL: 29 minutes beside a `.ci/run`; 14 alone on earlier code) |
 | ALE period over those 2,118,537 machine cycles | exactly 30 xtal_clk | min 30, max 30 | `make random-long` |
 | cfg WRITE in effect after acceptance, every accepted WRITE (4 seeds, about 4,500 WRITEs each): isolated, bursts of CFG_DEPTH + 2 and more, behind HOLD, RUN and READ, during a full-rate load, with cfg_rsp stalled 1,000 sys_clk, sys_clk slower and faster | at most 60 xtal_clk, only at a boundary | min 6, max 37 xtal_clk (isolated max 35, bursts 37, behind HOLD 37, RUN 37, READ 37, during a load 37, cfg_rsp stalled 36) | `make test-top_cfg_latency` |
 | prog load of 2,048 words, cfg_rsp always ready | at least 1 beat per 2 xtal_clk | 0.999 xtal_clk per beat (sys 2 ns), 1.500 (sys 5 ns: one beat per sys_clk) | `make test-top_loader` |
@@ -118,8 +122,8 @@ the conv_clk-side start seen through the handshake.
 | check | target | measured | make target |
 | --- | --- | --- | --- |
 | lines / branches per block over every test run | 90% | MCU 100.0% / 100.0%, exp8243 100% / 100%, ppi 100% / 100%, supervisor 98.3% / 98.3%, scanner 98.3% / 100% | `make coverage` |
-| test-plan cover points (RTL and testbenches) | all hit | 1,366 of 1,366 | `make coverage` |
-| SymbiYosys jobs | all PASS | all 13 PASS | `make formal` |
+| test-plan cover points (RTL and testbenches) | all hit | 1,371 of 1,371 | `make coverage` |
+| SymbiYosys jobs | all PASS | all 14 PASS | `make formal` |
 | planted faults killed or proved equivalent by eqy | no survivor, at most 2 waived per table | MCU 29 killed + 1 equivalent of 30; exp8243 9 + 1 of 10; supervisor 9 + 1 of 10; scanner 9 + 1 of 10; ppi 10 of 10; 0 waived | `make mutants` |
 
 Coverage counts Verilator's line and branch points in rtl/ per block (a point is covered when
@@ -130,8 +134,8 @@ default arms are excluded in the RTL with their reasons).
 
 The stock OpenROAD flow with `flow/config.mk` and `flow/constraints.sdc` through detailed
 routing and fill, then `flow/pnr_check.tcl` on the final database with its extracted
-parasitics. Run on this release's MCU RTL (54 minutes on 8 cores, the first half beside a
-`make random-long`), as was `make gls` below.
+parasitics. Run on this release's MCU RTL (86 minutes on 8 cores, beside other test runs
+and `.ci/run`; the flow's own stages 83 minutes), as was `make gls` below.
 
 Sign-off margins, from the constraints and checked in the final constraints by the sign-off
 script: a setup clock uncertainty of 100 ps and a hold clock uncertainty of 20 ps on every
@@ -145,17 +149,18 @@ include these margins.
 | --- | --- |
 | signal nets without a routed wire | 0 |
 | router DRC violations | 0 |
-| worst setup slack, slow corner: sys_clk (2.000 ns) / xtal_clk (3.333 ns) / conv_clk (3.333 ns) | +733.1 / +1952.8 / +2294.6 ps |
-| worst hold slack, fast corner: sys_clk / xtal_clk / conv_clk | +28.4 / +5.3 / +27.7 ps (xtal_clk: the program memory macro's address inputs, against its 50 ps hold time) |
-| ports, each on its own: worst setup (slow) / hold (fast) from the 85 timed inputs | +733.1 / +84.8 ps |
-| ports, each on its own: worst setup (slow) / hold (fast) to the 143 outputs | +1110.4 / +46.8 ps |
-| reset recovery (slow) / removal (fast) | +1500.3 / +27.6 ps |
-| bounded crossing paths (max delay) | +1510.9 ps |
-| cells (fill and tap included) / design area | 55,530 / 6,596 um^2 (61% utilization) |
+| worst setup slack, slow corner: sys_clk (2.000 ns) / xtal_clk (3.333 ns) / conv_clk (3.333 ns) | +555.9 / +1849.6 / +2298.4 ps |
+| worst hold slack, fast corner: sys_clk / xtal_clk / conv_clk | +28.5 / +3.3 / +28.7 ps (xtal_clk: the program memory macro's address inputs from the port register, against the macro's 50 ps hold time) |
+| ports, each on its own: worst setup (slow) / hold (fast) from the 85 timed inputs | +555.9 / +85.6 ps |
+| ports, each on its own: worst setup (slow) / hold (fast) to the 143 outputs | +1073.5 / +45.3 ps |
+| reset recovery (slow) / removal (fast) | +1294.0 / +29.7 ps |
+| bounded crossing paths (max delay) | +1519.5 ps |
+| cells (fill and tap included) / design area | 55,377 / 6,600 um^2 (61% utilization) |
 
-A first run with the flow's default hold margin of 0 failed the sign-off: the macro's enables
-came out 15.5 ps short of hold at the fast corner once routed and extracted; the 30 ps repair
-margin is the mend.
+The hold repair's 30 ps margin is there because the repair works on estimated parasitics:
+with the default margin of 0, a layout of an earlier version of this block came out 15.5 ps
+short of hold at the macro's enables once routed and extracted. The macro's pins are now
+driven by the port register's flops through hold buffers only.
 
 ### Gate-level simulation (`make gls`, outside CI)
 
