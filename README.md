@@ -159,7 +159,7 @@ include these margins.
 
 The hold repair's 30 ps margin is there because the repair works on estimated parasitics:
 with the default margin of 0, a layout of an earlier version of this block came out 15.5 ps
-short of hold at the macro's enables once routed and extracted. The macro's pins are now
+short of hold at the macro's enables once routed and extracted. The macro's pins are
 driven by the port register's flops through hold buffers only.
 
 ### Gate-level simulation (`make gls`, outside CI)
