@@ -21,6 +21,13 @@ FORMAT_FILES := $(shell find rtl tb formal tests -name '*.sv' -o -name '*.svh' |
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique -Irtl -Itb -O1 -CFLAGS -O1
 RUN_ARGS := +verilator+rand+reset+2
+# Every test is built with Verilator's line, branch and cover-property points, and each run
+# writes its own data file, so that make coverage reports on the runs of make test without
+# building and running them a second time. COVERAGE=0 builds without the points: the
+# cover-property points make a run several times slower, so make mutants and make random-long
+# build without them.
+COVERAGE ?= 1
+COV_POINTS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 
 # Verilator's C++ compiles go through ccache where it is installed (CI installs it): one cache in
 # the build folder for make test, make coverage and the mutants' copies of the tree (the generated
@@ -59,15 +66,18 @@ test: $(addprefix test-,$(TEST_ORDER))
 
 # Build one test, run each line of its runs file, and require a pass line with a nonzero
 # number of checks from every run.
+# The precompiled headers (about 190 MB a test) are deleted once the binary is linked.
 $(addprefix test-,$(TESTS)): test-%:
-	@mkdir -p $(BUILD)/$*
-	$(VERILATOR_SIM) -f tb/$*/files.f --top-module tb_$* -Mdir $(BUILD)/$*/obj \
+	@mkdir -p $(BUILD)/$*; rm -f $(BUILD)/$*/coverage*.dat
+	$(VERILATOR_SIM) $(COV_POINTS) -f tb/$*/files.f --top-module tb_$* -Mdir $(BUILD)/$*/obj \
 	  -o $(abspath $(BUILD)/$*/sim) > $(BUILD)/$*/build.log 2>&1 || \
 	  { tail -n 40 $(BUILD)/$*/build.log; echo "BUILD FAILED: $*"; exit 1; }
+	@rm -f $(BUILD)/$*/obj/*.gch
 	@runs=tb/$*/runs; n=0; \
 	while IFS= read -r args || [ -n "$$args" ]; do \
 	  n=$$((n+1)); log=$(BUILD)/$*/run$$n.log; \
-	  if ! (cd $(BUILD)/$* && ./sim $(RUN_ARGS) $$args) > $$log 2>&1; then \
+	  if ! (cd $(BUILD)/$* && ./sim $(RUN_ARGS) $(if $(COV_POINTS),+verilator+coverage+file+coverage$$n.dat) \
+	    $$args) > $$log 2>&1; then \
 	    tail -n 30 $$log; echo "FAILED: $* run $$n ($$args)"; exit 1; fi; \
 	  if ! grep -Eq '^TEST PASSED checks=[1-9][0-9]*' $$log; then \
 	    tail -n 30 $$log; echo "NO PASS LINE OR NO CHECKS: $* run $$n ($$args)"; exit 1; fi; \
@@ -88,28 +98,35 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 	  grep -E 'DONE|failed|nreached|ERROR' $$log | tail -n 20; echo "FORMAL FAILED: $*"; exit 1; \
 	else echo "formal $*: $$pass task(s) PASS"; fi
 
-# Coverage: every run of every test, rebuilt with Verilator's line, branch and cover-property
-# points, writes its own data file. The merged data are reported per source point for rtl/ only,
-# without `ifndef SYNTHESIS check code (unreachable arms are excluded in the RTL with coverage_off
-# comments and their reasons), and per block: the MCU (rtl/sim.f) and each companion (its own
-# file list; a shared file counts in every block that lists it). The target fails if a run
-# fails, if a block's lines or branches fall below COV_MIN percent, or if any cover point of the
-# RTL or the testbenches (the test plans' points) is never hit.
+# Coverage: the data files that the runs of make test wrote, merged. The target fails when a
+# run left no data file or one older than a source under rtl/, tb/ or tests/cases/ (run make
+# test first), when a block's lines or branches fall below COV_MIN percent, or when a cover
+# point of the RTL or the testbenches (the test plans' points) is never hit. The merged data
+# are reported per source point for rtl/ only, without `ifndef SYNTHESIS check code
+# (unreachable arms are excluded in the RTL with coverage_off comments and their reasons), and
+# per block: the MCU (rtl/sim.f) and each companion (its own file list; a shared file counts
+# in every block that lists it).
 COV := $(BUILD)/cov
 COV_MIN ?= 90
 
 coverage:
-	@mkdir -p $(COV); rm -f $(COV)/*/coverage*.dat; status=0; \
-	$(MAKE) --no-print-directory -k $(addprefix test-,$(TEST_ORDER)) BUILD=$(COV) \
-	  VERILATOR_SIM='$(VERILATOR_SIM) --coverage-line --coverage-user' \
-	  RUN_ARGS='$(RUN_ARGS) +verilator+coverage+file+coverage$$$$n.dat' 2>&1 | tee $(COV)/runs.log || status=1; \
-	verilator_coverage --write $(COV)/merged.dat $(COV)/*/coverage*.dat > /dev/null; \
+	@mkdir -p $(COV); status=0; data=; \
+	for t in $(TESTS); do \
+	  runs=1; [ ! -f tb/$$t/runs ] || runs=$$(grep -vc '^#' tb/$$t/runs || true); \
+	  for n in $$(seq $$runs); do f=$(BUILD)/$$t/coverage$$n.dat; \
+	    if [ ! -f $$f ]; then echo "coverage: no data file $$f (run make test)"; status=1; \
+	    elif [ -n "$$(find rtl tb tests/cases -type f -newer $$f | head -n 1)" ]; then \
+	      echo "coverage: $$f is older than the sources (run make test)"; status=1; \
+	    else data="$$data $$f"; fi; \
+	  done; \
+	done; \
+	[ $$status -eq 0 ] || exit 1; \
+	verilator_coverage --write $(COV)/merged.dat $$data > /dev/null; \
 	rm -rf $(COV)/annotated; \
 	verilator_coverage --annotate $(COV)/annotated --annotate-min 1 $(COV)/merged.dat > /dev/null; \
 	awk -v min=$(COV_MIN) -v gaps=$(COV)/uncovered.txt -f - $(SIM_F) \
 	  $(foreach b,$(COMPANIONS),rtl/$(b)/$(b).f) $(COV)/merged.dat \
 	  <<< "$$COV_AWK" || status=1; \
-	grep -E '^(BUILD FAILED|FAILED|NO PASS LINE)' $(COV)/runs.log || true; \
 	echo "coverage: annotated sources in $(COV)/annotated, uncovered points in $(COV)/uncovered.txt"; \
 	exit $$status
 
@@ -154,11 +171,12 @@ MUTANT_TABLES := $(filter-out %/mutants.tsv,$(sort $(wildcard tests/mutants/*.ts
   $(wildcard tests/mutants/mutants.tsv)
 MUTANT_JOBS ?= $(shell nproc)
 mutants:
-	@MUTANT_TABLE='$(MUTANT_TABLES)' MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_DIR=$(abspath $(BUILD))/mutants \
+	@COVERAGE=0 MUTANT_TABLE='$(MUTANT_TABLES)' MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_DIR=$(abspath $(BUILD))/mutants \
 	  tests/mutants/run_mutants.sh
 
 # The 2,000 random 256-instruction programs at the top level (outside CI: about 20 minutes);
 # fails below a 98% match in every instruction's cycle count and effects
+random-long: COVERAGE = 0
 random-long: test-top_random
 	cd $(BUILD)/top_random && ./sim $(RUN_ARGS) +verilator+seed+5 +seed=1 +count=2000 \
 	  +min_match=98 > random_long.log 2>&1 || { tail -n 20 random_long.log; exit 1; }

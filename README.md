@@ -46,7 +46,7 @@ missing.
 
 The test command, which CI (`.ci/run`) runs on a clean clone with an empty HOME:
 
-    make -j$(nproc) lint test elab && make -j$(nproc) formal coverage && make mutants
+    make -j$(nproc) formal lint test elab && make coverage && make mutants
 
 - `make lint`: Verilator `--lint-only -Wall` and slang (`-Werror`) on every block's file list
   (the MCU's simulation and synthesis lists), Verible's format check on every RTL, testbench
@@ -54,15 +54,18 @@ The test command, which CI (`.ci/run`) runs on a clean clone with an empty HOME:
 - `make test`: every test under `tb/` (unit tests, formal-property simulations, core-level,
   top-level and companion tests), fixed seeds from each test's `runs` file, assertions on,
   random initial state (`+verilator+rand+reset+2`). A run fails on any error, on a missing
-  pass line or when it made no checks. `make test-<name>` runs one test.
+  pass line or when it made no checks. `make test-<name>` runs one test. Each test is built
+  with Verilator's line, branch and cover-property points, and each run writes its coverage
+  data file (`COVERAGE=0` builds without them).
 - `make elab`: Yosys reads every block (the MCU's synthesis list) and fails on any latch,
   combinational loop, undriven or multiply driven net; slang elaborates the top with each
   out-of-range parameter of `tests/elab/bad_params.tsv`, which must fail with its message,
   and with each boundary value, which must elaborate.
 - `make formal`: every `formal/*.sby`; anything but PASS fails.
-- `make coverage`: every test run again with Verilator line, branch and cover-property points;
-  fails when a block's lines or branches fall below 90% or when any cover point of the RTL or
-  the testbenches (the test plans' points) is never hit.
+- `make coverage`: the coverage data of every run of the last `make test`, merged; fails when
+  a run's data file is missing or older than the sources, when a block's lines or branches
+  fall below 90% or when any cover point of the RTL or the testbenches (the test plans'
+  points) is never hit.
 - `make mutants`: every table in `tests/mutants/` (deliberate test bugs, applied to a copy of
   the tree, never to the product), each fault run against its test.
 - `make random-long`: the 2,000 random programs at the top level (outside CI).
