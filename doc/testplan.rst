@@ -496,10 +496,13 @@ SS4    WRITEs staged before one boundary take effect   top_cfg_latency,         
 SS5    HOLD and RUN in order from the hold queue;      top_cfg_latency,          cover_write_behind_hold,                   covered
        neither blocks later WRITEs and READs           top_loader                cover_write_behind_run,
                                                                                  cover_write_behind_read
-SS6    prog WRITE and READ held: stored or read back;  top_loader                cover_prog_write_held,                     covered
-       not held: NOT_HELD, memory unchanged                                      cover_prog_write_not_held,
-                                                                                 cover_prog_read_held,
-                                                                                 cover_prog_read_not_held
+SS6    prog WRITE and READ held: stored or read back;  top_loader, fv_loader,    cover_prog_write_held,                     covered
+       not held: NOT_HELD, memory unchanged; a held    make formal               cover_prog_write_not_held,
+       WRITE in the memory's port register at P + 2                              cover_prog_read_held,
+       (stored at P + 3); a held READ's word into the                            cover_prog_read_not_held
+       completion queue at P + 4 and not before, its
+       response written at P + 6 at the earliest and
+       at once from there when none is ahead of it
 SS7    responses in request order, one per request     every top test (env),     \-                                         checked
                                                        fv_loader
 SS8    memory error raises the hold request, sticky    top_ecc                   cover_memory_error_raises_hold,            covered

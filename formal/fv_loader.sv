@@ -55,6 +55,14 @@ module fv_loader
   localparam bit ON_UNIT = (GROUP == 0) || (GROUP == 8) || (GROUP == ALL_BUT_AGE);
   localparam int unsigned SLOT_W = (RSP_DEPTH > 1) ? $clog2(RSP_DEPTH) : 1;
   localparam int unsigned LEMMA_COUNT = 48;
+  // A held prog READ's clocks, counted from P + 1 (specification, loader table): the value
+  // seen at edge P + 4, when the memory's output holds the word and its decode enters the
+  // completion queue (the READ complete), at P + 5, when its response may be in the response
+  // register, and at edge P + 6, the first at which the response can be written to cfg_rsp;
+  // the count stops there
+  localparam logic [2:0] READ_CLK_WORD = 3'd2;
+  localparam logic [2:0] READ_CLK_DONE = 3'd3;
+  localparam logic [2:0] READ_CLK_ANSWER = 3'd4;
 
   logic                      cfg_ready;
   logic                      prog_ready;
@@ -349,7 +357,7 @@ module fv_loader
   logic                     trk_after_hold_q;  // prog behind a HOLD (no RUN, no memory error)
   logic                     trk_after_run_q;  // prog behind a RUN (no memory error)
   // Clocks since P + 1: the memory's output holds the word in the third, from P + 3 to P + 4
-  logic        [       1:0] trk_read_clk_q;
+  logic        [       2:0] trk_read_clk_q;
   logic        [DATA_W+1:0] trk_word_q;  // {ecc, byte} decoded from the memory's output then
   logic                     trk_start;
   logic                     trk_answer;
@@ -399,8 +407,9 @@ module fv_loader
           trk_status_q <= (held && hold_req) ? ST_OK : ST_NOT_HELD;
           trk_read_q   <= held && hold_req && (trk_prog_q.op == PROG_READ);
         end
-        if (trk_read_q && (trk_read_clk_q != 2'd3)) trk_read_clk_q <= trk_read_clk_q + 2'd1;
-        if (trk_read_q && (trk_read_clk_q == 2'd2)) trk_word_q <= decode(pm_rdata_any_i);
+        if (trk_read_q && (trk_read_clk_q != READ_CLK_ANSWER))
+          trk_read_clk_q <= trk_read_clk_q + 3'd1;
+        if (trk_read_q && (trk_read_clk_q == READ_CLK_WORD)) trk_word_q <= decode(pm_rdata_any_i);
       end
     end
   end
@@ -696,17 +705,18 @@ module fv_loader
     lemma[30] = !(trk_in_cq && trk_ok_write && !trk_boundary_q) || cq_wait_boundary[trk_slot];
     lemma[31] = !(trk_q && trk_read_q) || ((trk_source_q == SRC_PROG) &&
         (trk_status_q == ST_OK) && (trk_prog_q.op == PROG_READ));
-    lemma[32] = !(trk_in_cq && trk_read_q && (trk_read_clk_q == 2'd0)) ||
+    lemma[32] = !(trk_in_cq && trk_read_q && (trk_read_clk_q == 3'd0)) ||
         (read_issued && (u_dut.u_mem.read_issued_slot_q == trk_slot));
-    lemma[33] = !(trk_in_cq && trk_read_q && (trk_read_clk_q == 2'd1)) ||
+    lemma[33] = !(trk_in_cq && trk_read_q && (trk_read_clk_q == 3'd1)) ||
         (u_dut.u_mem.read_stage_q && (u_dut.u_mem.read_stage_slot_q == trk_slot));
     // (the word itself is the memory's output in that clock, held in no register)
-    lemma[34] = !(trk_in_cq && trk_read_q && (trk_read_clk_q == 2'd2)) ||
+    lemma[34] = !(trk_in_cq && trk_read_q && (trk_read_clk_q == READ_CLK_WORD)) ||
         (u_dut.u_mem.word_valid_q && (u_dut.u_mem.word_slot_q == trk_slot));
-    lemma[35] = !(trk_q && !trk_new_q && trk_read_q && (trk_read_clk_q == 2'd3)) ||
+    lemma[35] = !(trk_q && !trk_new_q && trk_read_q && (trk_read_clk_q >= READ_CLK_DONE)) ||
         (trk_in_rsp ? ({u_dut.u_cq.rsp_q.ecc, u_dut.u_cq.rsp_q.rdata} == trk_word_q) :
          (!cq_wait_event[trk_slot] && ({trk_entry.ecc, trk_entry.rdata} == trk_word_q)));
-    lemma[36] = !(trk_in_cq && trk_read_q && (trk_read_clk_q != 2'd3)) || cq_wait_event[trk_slot];
+    lemma[36] = !(trk_in_cq && trk_read_q && (trk_read_clk_q < READ_CLK_DONE)) ||
+        cq_wait_event[trk_slot];
     lemma[37] = !(trk_in_cq && trk_ok_hold_run) ||
         (trk_hu_q && (trk_hu_slot_q == trk_slot) &&
          (trk_hu_done_q ? !cq_wait_event[trk_slot] : in_hold_queue[trk_slot]));
@@ -801,6 +811,21 @@ module fv_loader
       if (ON_PROG && trk_answer && trk_after_hold_q) assert (rsp.status == ST_OK);
       if (ON_PROG && trk_answer && trk_after_run_q) assert (rsp.status == ST_NOT_HELD);
       if (ON_READ && trk_answer && trk_read_q) assert ({rsp.ecc, rsp.rdata} == trk_word_q);
+      // A held prog READ is complete at P + 4: the memory unit's decode of the memory's output
+      // enters the completion queue for its slot at that edge and at no earlier one; its
+      // response is released at P + 5 if it is the head, so from P + 6 it is written as soon
+      // as no response is ahead of it, and never before P + 6
+      if (ON_READ && trk_q && trk_read_q && (trk_read_clk_q == READ_CLK_WORD)) begin
+        assert (u_dut.u_cq.read_done_valid_i && (u_dut.u_cq.read_done_slot_i == trk_slot));
+        assert ({u_dut.u_cq.read_done_ecc_i, u_dut.u_cq.read_done_data_i} == decode(
+            pm_rdata_any_i
+        ));
+      end
+      if (ON_READ && trk_q && trk_read_q && (trk_read_clk_q < READ_CLK_WORD))
+        assert (!(u_dut.u_cq.read_done_valid_i && (u_dut.u_cq.read_done_slot_i == trk_slot)));
+      if (ON_READ && trk_q && trk_read_q && (trk_read_clk_q == READ_CLK_ANSWER) && (ahead_q == '0))
+        assert (rsp_push);
+      if (ON_READ && trk_answer && trk_read_q) assert (trk_read_clk_q == READ_CLK_ANSWER);
       // held and mem_error as they stood when the response was released (a HOLD's response
       // released after a RUN behind it has acted shows the core running)
       if (ON_ORDER && rsp_push) assert ((rsp.held == held_q) && (rsp.mem_error == err_now_q));
@@ -836,6 +861,7 @@ module fv_loader
              (trk_source_q == SRC_CFG) && (trk_cfg_q != CONFIG_DEFAULT));
       cover (trk_answer && (trk_command_q == CMD_RUN) && (trk_status_q == ST_OK));
       cover (trk_answer && trk_read_q && (rsp.ecc == ECC_CORRECTED));
+      cover (trk_q && trk_read_q && (trk_read_clk_q == READ_CLK_ANSWER) && (ahead_q == '0));
       cover (pm_we);
       cover (rsp_push && rsp.mem_error);
       cover (trk_answer && (trk_status_q == ST_NOT_HELD));

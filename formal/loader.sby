@@ -1,9 +1,10 @@
 # Control proof of bedrock_loader: one response per request in request order, no response without
-# room, never waiting, configuration only at a boundary, program memory only while held, hold
-# request and sticky memory-error flag, every request answered in time. State reduced for the
-# proof: RSP_DEPTH 2, 4 clocks per machine cycle. Task prove: every property but the answer time,
-# with the harness's lemmas, by k-induction. Task age: the answer time by PDR, assuming those
-# lemmas (sound because task prove proves them on the same harness). Run from the repository root.
+# room, never waiting, configuration only at a boundary, program memory only while held, a prog
+# READ complete at P + 4, hold request and sticky memory-error flag, every request answered in
+# time. State reduced for the proof: RSP_DEPTH 2, 4 clocks per machine cycle. Task prove: every
+# property but the answer time, with the harness's lemmas, by k-induction. Task age: the answer
+# time by PDR, assuming those lemmas (sound because task prove proves them on the same harness).
+# Run from the repository root.
 [tasks]
 prove
 age

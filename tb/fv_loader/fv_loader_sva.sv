@@ -38,6 +38,12 @@ module fv_loader_sva
   localparam logic [DATA_W-1:0] T1_FILT_LIMIT = DATA_W'(T1_FILT_MAX);
   localparam int unsigned CNT_W = $clog2(RSP_DEPTH + 1) + 1;
   localparam int unsigned SLOT_W = (RSP_DEPTH > 1) ? $clog2(RSP_DEPTH) : 1;
+  // A held prog READ's clocks, counted from P + 1 (specification, loader table): the value
+  // seen at edge P + 4, when the memory's output holds the word and its decode enters the
+  // completion queue (the READ complete), and at edge P + 6, the first at which its response
+  // can be written to cfg_rsp (the response register at P + 5); the count stops there
+  localparam logic [2:0] READ_CLK_WORD = 3'd2;
+  localparam logic [2:0] READ_CLK_ANSWER = 3'd4;
 
   longint unsigned checks = 0;
   int unsigned ok_writes_answered = 0;
@@ -49,6 +55,12 @@ module fv_loader_sva
   int unsigned error_responses = 0;
   int unsigned coalesced = 0;
   int unsigned tracked = 0;
+  // How often the READ completion checks' antecedents held: the word due at P + 4, the clocks
+  // before it, a response due from P + 6 with none ahead, and of those, at P + 6 itself
+  int unsigned reads_done_due = 0;
+  int unsigned reads_done_early_checked = 0;
+  int unsigned reads_answer_due = 0;
+  int unsigned reads_answered_at_p6 = 0;
 
   function automatic rsp_status_e expected_status(cfg_beat_t request);
     if (!(request.command inside {CMD_WRITE, CMD_READ, CMD_HOLD, CMD_RUN})) return ST_COMMAND;
@@ -188,8 +200,9 @@ module fv_loader_sva
   logic trk_boundary_q;
   logic trk_read_q;
   // Clocks since P + 1: the memory's output holds the word in the third, from P + 3 to P + 4
-  logic [1:0] trk_read_clk_q;
+  logic [2:0] trk_read_clk_q;
   logic [DATA_W+1:0] trk_word_q;  // {ecc, byte} decoded from the memory's output then
+  logic [SLOT_W-1:0] trk_slot_q;  // its completion queue slot, the tail at its check
   logic trk_after_hold_q;
   logic trk_after_run_q;
   logic trk_start;
@@ -215,6 +228,7 @@ module fv_loader_sva
       trk_read_q       <= 1'b0;
       trk_read_clk_q   <= '0;
       trk_word_q       <= '0;
+      trk_slot_q       <= '0;
       trk_after_hold_q <= 1'b0;
       trk_after_run_q  <= 1'b0;
     end else begin
@@ -239,12 +253,14 @@ module fv_loader_sva
         if (rsp_push) ahead_q <= ahead_q - CNT_W'(ahead_q != '0);
         if (trk_answer) trk_q <= 1'b0;
         if (!trk_new_q && boundary_i) trk_boundary_q <= 1'b1;
+        if (trk_new_q) trk_slot_q <= u_cq.push_slot_o;
         if (trk_new_q && (trk_source_q == SRC_PROG)) begin
           trk_status_q <= (held_i && hold_req_o) ? ST_OK : ST_NOT_HELD;
           trk_read_q   <= held_i && hold_req_o && (trk_prog_q.op == PROG_READ);
         end
-        if (trk_read_q && (trk_read_clk_q != 2'd3)) trk_read_clk_q <= trk_read_clk_q + 2'd1;
-        if (trk_read_q && (trk_read_clk_q == 2'd2)) trk_word_q <= decode(pm_rdata_i);
+        if (trk_read_q && (trk_read_clk_q != READ_CLK_ANSWER))
+          trk_read_clk_q <= trk_read_clk_q + 3'd1;
+        if (trk_read_q && (trk_read_clk_q == READ_CLK_WORD)) trk_word_q <= decode(pm_rdata_i);
       end
     end
   end
@@ -259,6 +275,14 @@ module fv_loader_sva
       if (trk_source_q == SRC_CFG && trk_status_q != ST_OK) refusals_answered++;
     end
     if (rst_ni && rsp_push && rsp_o.mem_error) error_responses++;
+    if (rst_ni && trk_q && trk_read_q) begin
+      if (trk_read_clk_q == READ_CLK_WORD) reads_done_due++;
+      if (trk_read_clk_q < READ_CLK_WORD) reads_done_early_checked++;
+      if ((trk_read_clk_q == READ_CLK_ANSWER) && (ahead_q == '0)) begin
+        reads_answer_due++;
+        if ($past(trk_read_clk_q) != READ_CLK_ANSWER) reads_answered_at_p6++;
+      end
+    end
   end
 
   // -----------------------------------------------------------------------------------------
@@ -419,6 +443,45 @@ module fv_loader_sva
                                    rsp_o.ecc == ECC_CLEAN && rsp_o.rdata == '0))
     checks++;
   else $fatal(1, "read data %h ecc %0d, expected %h", rsp_o.rdata, rsp_o.ecc, trk_word_q);
+  // A held prog READ is complete at P + 4 (specification, loader table): the memory unit's
+  // decode of the memory's output enters the completion queue for its slot at that edge and
+  // at no earlier one; its response is released at P + 5 if it is the head, so from P + 6
+  // it is written as soon as no response is ahead of it, and never before P + 6
+  read_done_at_p4 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   trk_q && trk_read_q && trk_read_clk_q == READ_CLK_WORD |->
+                   u_cq.read_done_valid_i && u_cq.read_done_slot_i == trk_slot_q &&
+                   {u_cq.read_done_ecc_i, u_cq.read_done_data_i} == decode(
+      pm_rdata_i
+  ))
+    checks++;
+  else
+    $fatal(
+        1,
+        "READ of slot %0d: completion queue read done %0d slot %0d data %h ecc %0d at P + 4",
+        trk_slot_q,
+        u_cq.read_done_valid_i,
+        u_cq.read_done_slot_i,
+        u_cq.read_done_data_i,
+        u_cq.read_done_ecc_i
+    );
+  read_done_not_before_p4 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   trk_q && trk_read_q && trk_read_clk_q < READ_CLK_WORD |->
+                   !(u_cq.read_done_valid_i && u_cq.read_done_slot_i == trk_slot_q))
+    checks++;
+  else $fatal(1, "READ of slot %0d done before P + 4", trk_slot_q);
+  read_answered_once_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   trk_q && trk_read_q && trk_read_clk_q == READ_CLK_ANSWER && ahead_q == '0 |->
+                   rsp_push)
+    checks++;
+  else $fatal(1, "READ complete at P + 4 not answered with no response ahead of it");
+  read_not_answered_before_p6 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   trk_answer && trk_read_q |-> trk_read_clk_q == READ_CLK_ANSWER)
+    checks++;
+  else $fatal(1, "READ answered before P + 6");
   write_after_boundary :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    trk_answer && trk_ok_write |-> trk_boundary_q)

@@ -236,10 +236,15 @@ module tb_fv_loader;
     $display("%0d memory writes, %0d responses with the memory-error flag, %0d %s, %0d bit flips",
              u_dut.u_sva.prog_writes, u_dut.u_sva.error_responses, u_dut.u_sva.coalesced,
              "boundaries with two WRITEs or more staged", errors_injected);
+    $display("READ completion: %0d due at P + 4, %0d clocks before it, %0d %s, %0d at P + 6",
+             u_dut.u_sva.reads_done_due, u_dut.u_sva.reads_done_early_checked,
+             u_dut.u_sva.reads_answer_due, "due with none ahead", u_dut.u_sva.reads_answered_at_p6);
     if (u_dut.u_sva.ok_writes_answered == 0 || u_dut.u_sva.prog_writes == 0 ||
         u_dut.u_sva.reads_answered == 0 || u_dut.u_sva.not_held_answered == 0 ||
         u_dut.u_sva.runs_answered == 0 || u_dut.u_sva.refusals_answered == 0 ||
-        u_dut.u_sva.error_responses == 0 || (credits > 1 && u_dut.u_sva.coalesced == 0)) begin
+        u_dut.u_sva.error_responses == 0 || (credits > 1 && u_dut.u_sva.coalesced == 0) ||
+        u_dut.u_sva.reads_done_due == 0 || u_dut.u_sva.reads_done_early_checked == 0 ||
+        u_dut.u_sva.reads_answer_due == 0 || u_dut.u_sva.reads_answered_at_p6 == 0) begin
       $display("TEST FAILED stimulus missed a case");
       $fatal(1, "stimulus missed a case");
     end
