@@ -21,18 +21,18 @@ FORMAT_FILES := $(shell find rtl tb formal tests -name '*.sv' -o -name '*.svh' |
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique -Irtl -Itb -O1 -CFLAGS -O1
 RUN_ARGS := +verilator+rand+reset+2
-# Every test is built with Verilator's line, branch and cover-property points, and each run
-# writes its own data file, so that make coverage reports on the runs of make test without
-# building and running them a second time. COVERAGE=0 builds without the points: the
+# Every test is built with Verilator's line, branch and cover-property points, and each passed
+# run leaves its own data file, so that make coverage reports on the runs of make test without
+# building and running them a second time. TEST_COVERAGE=0 builds without the points: the
 # cover-property points make a run several times slower, so make mutants and make random-long
 # build without them.
-COVERAGE ?= 1
-COV_POINTS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+TEST_COVERAGE ?= 1
+COV_POINTS = $(if $(filter 1,$(TEST_COVERAGE)),--coverage-line --coverage-user)
 
 # Verilator's C++ compiles go through ccache where it is installed (CI installs it): one cache in
-# the build folder for make test, make coverage and the mutants' copies of the tree (the generated
-# code and its compile lines name no path of the tree, so a copy's unchanged files hit), in depend
-# mode, which runs no preprocessor on a miss
+# the build folder for make test, make random-long and the mutants' copies of the tree (the
+# generated code and its compile lines name no path of the tree, so a copy's unchanged files hit
+# the baseline's objects), in depend mode, which runs no preprocessor on a miss
 CCACHE := $(shell command -v ccache)
 OBJCACHE ?= $(if $(CCACHE),ccache)
 CCACHE_DIR ?= $(abspath $(BUILD))/ccache
@@ -65,24 +65,27 @@ test: $(addprefix test-,$(TEST_ORDER))
 	@echo "all $(words $(TESTS)) tests passed: $(TESTS)"
 
 # Build one test, run each line of its runs file, and require a pass line with a nonzero
-# number of checks from every run.
-# The precompiled headers (about 190 MB a test) are deleted once the binary is linked.
+# number of checks from every run. A run's coverage data file takes its name only once the run
+# has passed; build.start marks the start of the build for make coverage's age check. The
+# precompiled headers (about 190 MB a test) are deleted once the build has ended.
 $(addprefix test-,$(TESTS)): test-%:
-	@mkdir -p $(BUILD)/$*; rm -f $(BUILD)/$*/coverage*.dat
+	@mkdir -p $(BUILD)/$*; rm -f $(BUILD)/$*/coverage*.dat*; touch $(BUILD)/$*/build.start
 	$(VERILATOR_SIM) $(COV_POINTS) -f tb/$*/files.f --top-module tb_$* -Mdir $(BUILD)/$*/obj \
 	  -o $(abspath $(BUILD)/$*/sim) > $(BUILD)/$*/build.log 2>&1 || \
-	  { tail -n 40 $(BUILD)/$*/build.log; echo "BUILD FAILED: $*"; exit 1; }
+	  { rm -f $(BUILD)/$*/obj/*.gch; tail -n 40 $(BUILD)/$*/build.log; echo "BUILD FAILED: $*"; exit 1; }
 	@rm -f $(BUILD)/$*/obj/*.gch
 	@runs=tb/$*/runs; n=0; \
 	while IFS= read -r args || [ -n "$$args" ]; do \
-	  n=$$((n+1)); log=$(BUILD)/$*/run$$n.log; \
-	  if ! (cd $(BUILD)/$* && ./sim $(RUN_ARGS) $(if $(COV_POINTS),+verilator+coverage+file+coverage$$n.dat) \
+	  n=$$((n+1)); log=$(BUILD)/$*/run$$n.log; data=$(BUILD)/$*/coverage$$n.dat; \
+	  if ! (cd $(BUILD)/$* && ./sim $(RUN_ARGS) $(if $(COV_POINTS),+verilator+coverage+file+$$(basename $$data).part) \
 	    $$args) > $$log 2>&1; then \
 	    tail -n 30 $$log; echo "FAILED: $* run $$n ($$args)"; exit 1; fi; \
 	  if ! grep -Eq '^TEST PASSED checks=[1-9][0-9]*' $$log; then \
 	    tail -n 30 $$log; echo "NO PASS LINE OR NO CHECKS: $* run $$n ($$args)"; exit 1; fi; \
+	  $(if $(COV_POINTS),mv $$data.part $$data;) \
 	  grep -E '^TEST PASSED' $$log | sed "s/^/$*[$$n]: /"; \
-	done < <(if [ -f $$runs ]; then grep -v '^#' $$runs; else echo; fi)
+	done < <(if [ -f $$runs ]; then grep -v '^#' $$runs; else echo; fi); \
+	[ $$n -gt 0 ] || { echo "NO RUNS: $*"; exit 1; }
 
 # Every formal/*.sby, run from the repository root; any task not PASS (FAIL, UNKNOWN, ERROR,
 # TIMEOUT, unreached cover) fails the target. The jobs run in parallel under make -j.
@@ -98,26 +101,36 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 	  grep -E 'DONE|failed|nreached|ERROR' $$log | tail -n 20; echo "FORMAL FAILED: $*"; exit 1; \
 	else echo "formal $*: $$pass task(s) PASS"; fi
 
-# Coverage: the data files that the runs of make test wrote, merged. The target fails when a
-# run left no data file or one older than a source under rtl/, tb/ or tests/cases/ (run make
-# test first), when a block's lines or branches fall below COV_MIN percent, or when a cover
-# point of the RTL or the testbenches (the test plans' points) is never hit. The merged data
-# are reported per source point for rtl/ only, without `ifndef SYNTHESIS check code
-# (unreachable arms are excluded in the RTL with coverage_off comments and their reasons), and
-# per block: the MCU (rtl/sim.f) and each companion (its own file list; a shared file counts
+# Coverage: the data files that the passed runs of make test left, merged; it runs no test
+# itself. The target fails when a test was never built, when a file under rtl/, tb/, formal/ or
+# tests/cases/ or the Makefile changed after a test's build began, or when a run left no data
+# file (run make test first); then when a block's lines or branches fall below COV_MIN percent,
+# or when a cover point of the RTL or the testbenches (the test plans' points) is never hit.
+# The merged data are reported per source point for rtl/ only, without `ifndef SYNTHESIS check
+# code (unreachable arms are excluded in the RTL with coverage_off comments and their reasons),
+# and per block: the MCU (rtl/sim.f) and each companion (its own file list; a shared file counts
 # in every block that lists it).
 COV := $(BUILD)/cov
 COV_MIN ?= 90
 
+ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+ifneq ($(filter test test-%,$(MAKECMDGOALS)),)
+$(error make coverage reads the data of a finished make test: run the two one after the other)
+endif
+endif
+
 coverage:
 	@mkdir -p $(COV); status=0; data=; \
 	for t in $(TESTS); do \
+	  start=$(BUILD)/$$t/build.start; \
+	  if [ ! -f $$start ]; then echo "coverage: $$t was never built (run make test)"; status=1; continue; fi; \
+	  newer=$$(find rtl tb formal tests/cases Makefile -newer $$start -print -quit) || \
+	    { echo "coverage: the age check could not run"; exit 1; }; \
+	  if [ -n "$$newer" ]; then echo "coverage: $$newer changed after $$t was built (run make test)"; status=1; continue; fi; \
 	  runs=1; [ ! -f tb/$$t/runs ] || runs=$$(grep -vc '^#' tb/$$t/runs || true); \
 	  for n in $$(seq $$runs); do f=$(BUILD)/$$t/coverage$$n.dat; \
-	    if [ ! -f $$f ]; then echo "coverage: no data file $$f (run make test)"; status=1; \
-	    elif [ -n "$$(find rtl tb tests/cases -type f -newer $$f | head -n 1)" ]; then \
-	      echo "coverage: $$f is older than the sources (run make test)"; status=1; \
-	    else data="$$data $$f"; fi; \
+	    if [ -f $$f ]; then data="$$data $$f"; \
+	    else echo "coverage: no data file $$f of a passed run (run make test)"; status=1; fi; \
 	  done; \
 	done; \
 	[ $$status -eq 0 ] || exit 1; \
@@ -171,17 +184,18 @@ MUTANT_TABLES := $(filter-out %/mutants.tsv,$(sort $(wildcard tests/mutants/*.ts
   $(wildcard tests/mutants/mutants.tsv)
 MUTANT_JOBS ?= $(shell nproc)
 mutants:
-	@COVERAGE=0 MUTANT_TABLE='$(MUTANT_TABLES)' MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_DIR=$(abspath $(BUILD))/mutants \
+	@MUTANT_TABLE='$(MUTANT_TABLES)' MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_DIR=$(abspath $(BUILD))/mutants \
 	  tests/mutants/run_mutants.sh
 
 # The 2,000 random 256-instruction programs at the top level (outside CI: about 20 minutes);
 # fails below a 98% match in every instruction's cycle count and effects
-random-long: COVERAGE = 0
-random-long: test-top_random
-	cd $(BUILD)/top_random && ./sim $(RUN_ARGS) +verilator+seed+5 +seed=1 +count=2000 \
+RANDOM_LONG := $(BUILD)/random_long/top_random
+random-long:
+	$(MAKE) --no-print-directory test-top_random TEST_COVERAGE=0 BUILD=$(BUILD)/random_long
+	cd $(RANDOM_LONG) && ./sim $(RUN_ARGS) +verilator+seed+5 +seed=1 +count=2000 \
 	  +min_match=98 > random_long.log 2>&1 || { tail -n 20 random_long.log; exit 1; }
-	grep -E '^(programs matched|mismatching seeds)' $(BUILD)/top_random/random_long.log
-	grep -Eq '^TEST PASSED checks=[1-9]' $(BUILD)/top_random/random_long.log
+	grep -E '^(programs matched|mismatching seeds)' $(RANDOM_LONG)/random_long.log
+	grep -Eq '^TEST PASSED checks=[1-9]' $(RANDOM_LONG)/random_long.log
 
 ELAB_CHECK = hierarchy -check -top $(1); proc; flatten; opt_clean; check -assert; \
   select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr

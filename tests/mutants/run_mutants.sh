@@ -12,6 +12,8 @@ export limit=${MUTANT_TIMEOUT:-1200} work tree=$work/tree
 # Every copy compiles through one C++ object cache (when the Makefile uses ccache): a copy's
 # unchanged generated files are the baseline's, already compiled
 export CCACHE_DIR=${CCACHE_DIR:-$work/ccache}
+# Without the coverage points, which make a run several times slower and decide no verdict
+export TEST_COVERAGE=${TEST_COVERAGE:-0}
 
 # copy ID [FILE LINE OLD NEW]: a fresh copy of the snapshot, with the fault applied if given
 copy() {
@@ -31,6 +33,7 @@ run() {
   local log=$work/$1/make.log rc detail
   timeout "$limit" make -C "$work/$1" "test-$2" BUILD="$work/$1/build" > "$log" 2>&1
   rc=$?
+  rm -f "$work/$1"/build/*/obj/*.gch  # left behind by a build that the time limit ended
   detail=$(grep -m1 -E '%(Error|Fatal|Warning-ASSERT)|Assertion|^NO PASS LINE' "$log" | tr -s ' \t' ' ' | cut -c1-110)
   if [ $rc -eq 0 ]; then echo "$1 SURVIVED $(grep -c '^[a-z_0-9]*\[[0-9]*\]: TEST PASSED' "$log") runs passed"
   elif [ $rc -eq 124 ]; then echo "$1 ERROR wall-clock limit of ${limit}s"

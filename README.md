@@ -55,20 +55,23 @@ The test command, which CI (`.ci/run`) runs on a clean clone with an empty HOME:
   top-level and companion tests), fixed seeds from each test's `runs` file, assertions on,
   random initial state (`+verilator+rand+reset+2`). A run fails on any error, on a missing
   pass line or when it made no checks. `make test-<name>` runs one test. Each test is built
-  with Verilator's line, branch and cover-property points, and each run writes its coverage
-  data file (`COVERAGE=0` builds without them).
+  with Verilator's line, branch and cover-property points, and each passed run leaves its
+  coverage data file (`TEST_COVERAGE=0` builds without them).
 - `make elab`: Yosys reads every block (the MCU's synthesis list) and fails on any latch,
   combinational loop, undriven or multiply driven net; slang elaborates the top with each
   out-of-range parameter of `tests/elab/bad_params.tsv`, which must fail with its message,
   and with each boundary value, which must elaborate.
 - `make formal`: every `formal/*.sby`; anything but PASS fails.
-- `make coverage`: the coverage data of every run of the last `make test`, merged; fails when
-  a run's data file is missing or older than the sources, when a block's lines or branches
-  fall below 90% or when any cover point of the RTL or the testbenches (the test plans'
-  points) is never hit.
+- `make coverage`, after `make test`: the coverage data that every test's passed runs left,
+  merged; it runs nothing itself. It fails when a test was never built, when a file under
+  `rtl/`, `tb/`, `formal/` or `tests/cases/` or the Makefile changed after a test's build
+  began, or when a run left no data file; then when a block's lines or branches fall below 90%
+  or when any cover point of the RTL or the testbenches (the test plans' points) is never hit.
 - `make mutants`: every table in `tests/mutants/` (deliberate test bugs, applied to a copy of
-  the tree, never to the product), each fault run against its test.
-- `make random-long`: the 2,000 random programs at the top level (outside CI).
+  the tree, never to the product), each fault run against its test, built without coverage
+  points.
+- `make random-long`: the 2,000 random programs at the top level (outside CI), built without
+  coverage points in `build/random_long/`.
 - `make synth`, `make synth-<block>`: synthesis and floorplan with per-clock timing (outside CI).
 - `make pnr`: place and route of the MCU and the sign-off check `flow/pnr_check.tcl` (outside
   CI); `make gls`: the routed netlist in Icarus (outside CI, after `make pnr`).
