@@ -318,6 +318,10 @@ Write checks (a failed check refuses the write: ``pslverr_o``, nothing changes):
 +--------------+------------------------------------------------------+
 
 A write of 1 to an IRQ_STATUS bit clears it unless the same edge sets it (set wins).
+``irq_o`` is registered from the new IRQ_STATUS and IRQ_EN, so it changes at the edge at
+which either of them changes: it rises at the edge an enabled bit is set, or at the access edge
+of an IRQ_EN write that enables a set bit, and falls at the access edge of the write that
+clears or disables the last enabled set bit.
 
 APB timing
 ----------
