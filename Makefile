@@ -39,7 +39,7 @@ CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 CCACHE_DEPEND ?= 1
 export OBJCACHE CCACHE_DIR CCACHE_DEPEND
 
-.PHONY: all lint test elab elab-params formal coverage mutants random-long synth pnr gls clean $(addprefix synth-,$(COMPANIONS)) $(addprefix formal-,$(FORMAL_JOBS)) $(addprefix test-,$(TESTS))
+.PHONY: all lint test elab elab-params formal coverage mutants random-long synth pnr gls clean $(addprefix synth-,$(COMPANIONS)) $(addprefix gls-,$(COMPANIONS)) $(addprefix formal-,$(FORMAL_JOBS)) $(addprefix test-,$(TESTS))
 all: lint test elab
 
 lint:
@@ -286,6 +286,25 @@ gls:
 	    sed "s/^/gls $$check: /"; \
 	  echo "gls $$check: $$(( $$(date +%s) - start )) s"; \
 	done
+
+# Gate-level simulation of a companion block's netlist in Icarus Verilog (zero delay) with the
+# ASAP7 cell models (gls-<block>, outside CI): tb/gls_<block> starts every input and flop at X,
+# checks every control output known after reset, then runs one directed scenario against the
+# block's specification. GLS_NETLIST_<block> picks the netlist; the default is the routed one
+# of make pnr-<block>, and a synthesized netlist runs the same way.
+GLS_BLOCK_NETLIST = $(or $(GLS_NETLIST_$*),$(BUILD)/pnr-$*/results/asap7/bedrock_$*/$*/6_final.v)
+$(addprefix gls-,$(COMPANIONS)): gls-%:
+	@[ -f $(GLS_BLOCK_NETLIST) ] || { echo "$(GLS_BLOCK_NETLIST) not found: run make pnr-$* first"; exit 1; }
+	@[ -d "$(FLOW_HOME)/platforms/asap7" ] || { echo "FLOW_HOME does not hold the ASAP7 platform"; exit 1; }
+	@mkdir -p $(BUILD)/gls-$*; log=$(BUILD)/gls-$*/run.log; start=$$(date +%s); \
+	echo "gls-$*: netlist $(GLS_BLOCK_NETLIST)"; \
+	iverilog -g2012 -s tb_gls_$* -o $(BUILD)/gls-$*/tb_gls_$*.vvp tb/gls_$*/tb_gls_$*.sv \
+	  $(GLS_BLOCK_NETLIST) $(GLS_CELLS) > $(BUILD)/gls-$*/build.log 2>&1 || \
+	  { tail -n 20 $(BUILD)/gls-$*/build.log; echo "BUILD FAILED: gls-$*"; exit 1; }; \
+	vvp -n $(BUILD)/gls-$*/tb_gls_$*.vvp > $$log 2>&1 && grep -Eq '^TEST PASSED checks=[1-9]' $$log || \
+	  { tail -n 30 $$log; echo "FAILED: gls-$*"; exit 1; }; \
+	grep -v '\$$finish called' $$log | sed "s/^/gls-$*: /"; \
+	echo "gls-$*: $$(( $$(date +%s) - start )) s"
 
 clean:
 	rm -rf $(BUILD)

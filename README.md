@@ -38,9 +38,9 @@ Open problems and unmet targets are in [KNOWN_ISSUES.md](KNOWN_ISSUES.md).
 ## Build and test
 
 Tools, used where they are installed: Verilator 5.052, slang, Verible, Yosys with read_slang,
-SymbiYosys with abc pdr and yices, eqy, Icarus Verilog 13 for `make gls`, and the OpenROAD
-flow with its ASAP7 platform (`FLOW_HOME`) for `make synth`, `make synth-<block>` and
-`make pnr`. `.ci/run` installs the Debian packages it needs (make, mawk, and ccache, the
+SymbiYosys with abc pdr and yices, eqy, Icarus Verilog 13 for `make gls` and
+`make gls-<block>`, and the OpenROAD flow with its ASAP7 platform (`FLOW_HOME`) for
+`make synth`, `make synth-<block>` and `make pnr`. `.ci/run` installs the Debian packages it needs (make, mawk, and ccache, the
 object cache of Verilator's C++ compiles, kept in `build/ccache`) and stops if a tool is
 missing.
 
@@ -75,6 +75,14 @@ The test command, which CI (`.ci/run`) runs on a clean clone with an empty HOME:
 - `make synth`, `make synth-<block>`: synthesis and floorplan with per-clock timing (outside CI).
 - `make pnr`: place and route of the MCU and the sign-off check `flow/pnr_check.tcl` (outside
   CI); `make gls`: the routed netlist in Icarus (outside CI, after `make pnr`).
+- `make gls-<block>`: a companion block's netlist in Icarus with the ASAP7 cell models (outside
+  CI): every input and flop at X, reset, every control output known after it, then one directed
+  scenario checked against the block's specification (`tb/gls_<block>/`). The netlist is
+  `GLS_NETLIST_<block>`, by default the routed one of `make pnr-<block>`
+  (`$(BUILD)/pnr-<block>/results/asap7/bedrock_<block>/<block>/6_final.v`); without it the
+  target stops with "not found: run make pnr-<block> first". Any other netlist of the block's
+  default parameters runs the same way, for example the synthesized one:
+  `make gls-ppi GLS_NETLIST_ppi=build/synth-ppi/results/asap7/bedrock_ppi/ppi/1_2_yosys.v`.
 
 Wall time of `.ci/run` on a clean clone with an empty HOME and an empty object cache, measured
 on this 8-core machine with the run pinned to a share of its cores (`taskset`, so that `nproc`
@@ -175,6 +183,26 @@ every one of the 17 control outputs is known after RESET; `tests/cases/gls_mix` 
 through prog and run: 43 of 43 port_evt beats and 44 pad states equal to the reference
 model's, 168 responses, 1,010 ALE periods of 30 xtal_clk; the program memory macro's inputs
 stable at all 30,516 of its clock edges.
+
+### Gate-level simulation of the companion blocks (`make gls-<block>`, outside CI)
+
+Run on the synthesized netlists of `make synth-<block>` of this RTL (`1_2_yosys.v`, the cell
+counts of the synthesis table below), zero delay, with `GLS_NETLIST_<block>` pointing at
+them; each run took 5 s or less. The routed netlists were not simulated. Every bench holds
+reset for 8 clocks, every input unknown for the first 4, then compares every output with the
+specification's value at every clock edge from the last clock of reset to the end, except
+where the specification gives no value: `prdata_o` in an accepted write's access phase is
+only required known, the scanner's `evt_data_o` is compared only while a beat is valid, and
+the scanner's `irq_o` may follow its IRQ_STATUS bit one edge late.
+
+| block | control outputs known after reset | every output with a reset value | directed scenario | checks |
+| --- | --- | --- | --- | --- |
+| exp8243 | 6 of 6: bus_oe_o, p4_oe_o .. p7_oe_o, short_prog_o | 11 of 11 | MOVD P6,A; MOVD, ORLD and ANLD P4,A; MOVD A,P6 from the pins; a short PROG pulse recorded and cleared; each change at its edge of the protocol | 5,027 |
+| ppi | 7 of 7: pready_o, pslverr_o, irq_o, pa_oe_o, pb_oe_o, pc_oe_o, pc_o | 10 of 10 | mode 0 reads, a refused PORT_A write, mode set B1H, PORT_B write, bit set/reset, a mode 1 strobe into port A (IBFA, INTRA, irq_o at their take edges), status and byte read back | 1,600 |
+| supervisor | 4 of 4: pready_o, pslverr_o, reset_req_o, irq_o | 5 of 5 | reset values read, a refused PULSE_LEN, commit, ALE at 30 clocks (armed, period 30 read back), ALE stopped: reset request from C + S + STALL + 1 for PULSE_LEN clocks, cause, count and interrupt, cause cleared | 2,285 |
+| scanner (8 x 8) | 6 of 6: pready_o, pslverr_o, evt_valid_o, irq_o, scan_oe_o, scan_o | 7 of 7 | a refused SETTLE, configuration, commit; the row drive of 4 scans; one contact closed and opened: each event at the edge of the latency formula with its stamp, STATE and IRQ_STATUS read back | 3,268 |
+
+`evt_data_o` of the scanner, which has no specified reset value, is still unknown after reset.
 
 ### Synthesis of the companion blocks (`make synth-<block>`, floorplan stage, outside CI)
 
