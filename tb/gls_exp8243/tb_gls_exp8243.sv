@@ -1,7 +1,7 @@
 // Gate-level test of a bedrock_exp8243 netlist in Icarus Verilog with the ASAP7 cell models
-// (zero delay): every input and flop at X, reset, every output known with its reset value, then
-// write, OR, AND, read and a short PROG pulse on the pins, checked edge by edge against the
-// protocol of the expander's specification (sections 6, 7 and 9).
+// (zero delay, pad loopbacks a quarter period): every input and flop at X, reset values at once,
+// then write, OR, AND, read and a short PROG pulse on the pins, the bus unknown outside its
+// capture windows, checked edge by edge against the specification (sections 6, 7 and 9).
 `timescale 1ps / 1ps
 module tb_gls_exp8243;
   // Defaults of the netlist's parameters (specification section 3)
@@ -16,12 +16,19 @@ module tb_gls_exp8243;
   localparam int unsigned SETTLE_CLKS = 8;
   localparam int unsigned KNOWN_CLKS = 64;  // clocks the outputs must stay known and at reset
   localparam longint unsigned WATCHDOG_CLKS = 2000;
+  // The expander's own pad drive back at its inputs, so that no input changes at a clock edge
+  localparam int unsigned PAD_DELAY_PS = CLK_PERIOD_PS / 4;
+  // After reset_i rises: the reset acts at once, so the outputs are checked before any edge
+  localparam int unsigned RESET_CHECK_PS = CLK_PERIOD_PS / 8;
 
   // The MCU's expander sequence (section 5) at f_clk = f_xtal, so one X is one clk_i period
-  localparam int unsigned CMD_SETUP_CLKS = 5;  // the command shows 5 X before PROG falls
-  localparam int unsigned DATA_AT_CLKS = 10;  // the data phase starts 10 X after the fall
+  localparam int unsigned CMD_SETUP_CLKS = 5;  // CS low 5 X before PROG falls
   localparam int unsigned PROG_LOW_CLKS = 31;  // PROG low 31 X
-  localparam int unsigned BUS_HOLD_CLKS = 9;  // bus held 9 X after the rise
+  localparam int unsigned BUS_HOLD_CLKS = 9;  // CS held 9 X after the rise
+  // The MCU's bus is known only in the capture windows of section 6's setup/hold rule: from
+  // one period before PROG's fall (command) or rise (write data) until 2 T after it
+  localparam int unsigned BUS_SETUP_CLKS = 1;
+  localparam int unsigned BUS_WINDOW_CLKS = 2;
   localparam int unsigned PULSE_GAP_CLKS = 29;  // PROG high at least 29 X between pulses
   // A PROG low below (PROG_MIN_LOW - 2) periods is always ignored and recorded (section 9)
   localparam int unsigned SHORT_LOW_CLKS = 4;
@@ -34,7 +41,6 @@ module tb_gls_exp8243;
   localparam logic [1:0] PORT_P4 = 2'd0;
   localparam logic [1:0] PORT_P5 = 2'd1;
   localparam logic [1:0] PORT_P6 = 2'd2;
-  localparam logic [3:0] RELEASED = 4'hF;  // a released line reads 1 through its pull-up
 
   localparam int unsigned CONTROLS = 6;  // the first six outputs below: drive enables, status
   localparam int unsigned OUTPUTS = 11;
@@ -44,7 +50,7 @@ module tb_gls_exp8243;
   logic prog_i = 1'bx;
   logic cs_ni = 1'bx;
   logic short_prog_clear_i = 1'bx;
-  logic [3:0] mcu_bus = 4'hx;  // what the MCU shows on P23:P20 (RELEASED when it lets go)
+  logic [3:0] mcu_bus = 4'hx;  // what the MCU shows on P23:P20, unknown outside the windows
   logic [3:0] ext_q[4];  // levels a peripheral gives each port's pins while the port is released
   wire [3:0] bus_i;
   wire [3:0] bus_o;
@@ -53,12 +59,21 @@ module tb_gls_exp8243;
   wire [3:0] port_oe_o[4];
   wire [3:0] port_i[4];
   wire short_prog_o;
+  // The expander's outputs as its pads show them, PAD_DELAY_PS after each edge
+  wire [3:0] bus_o_pad;
+  wire bus_oe_pad;
+  wire [3:0] port_o_pad[4];
+  wire [3:0] port_oe_pad[4];
 
   // Pads: the expander's drive wins where it is enabled, the other side shows otherwise
-  assign bus_i = bus_oe_o ? bus_o : mcu_bus;
+  assign #(PAD_DELAY_PS) bus_o_pad = bus_o;
+  assign #(PAD_DELAY_PS) bus_oe_pad = bus_oe_o;
+  assign bus_i = bus_oe_pad ? bus_o_pad : mcu_bus;
   for (genvar p = 0; p < 4; p++) begin : gen_pads
+    assign #(PAD_DELAY_PS) port_o_pad[p]  = port_o[p];
+    assign #(PAD_DELAY_PS) port_oe_pad[p] = port_oe_o[p];
     for (genvar b = 0; b < 4; b++) begin : gen_bits
-      assign port_i[p][b] = port_oe_o[p][b] ? port_o[p][b] : ext_q[p][b];
+      assign port_i[p][b] = port_oe_pad[p][b] ? port_o_pad[p][b] : ext_q[p][b];
     end
   end
 
@@ -103,7 +118,6 @@ module tb_gls_exp8243;
   endtask
 
   initial begin
-    foreach (ext_q[p]) ext_q[p] = 4'hx;
     #(CLK_PERIOD_PS / 3);
     forever begin
       clk = 1'b1;
@@ -167,18 +181,26 @@ module tb_gls_exp8243;
     endcase
   endfunction
 
-  // One clock: to the next falling edge, where every output shows the last rising edge's
-  // result and every input driven stands for the next one; then all outputs compared
-  task automatic tick();
+  // Every output compared with its expected value after the last edge; an expectation with
+  // unknown bits is a bench error, since !== would let it match an unknown output
+  task automatic compare_outputs();
     logic [3:0] got;
     logic [3:0] want;
-    @(negedge clk);
     for (int unsigned i = 0; i < OUTPUTS; i++) begin
       got  = output_value(i);
       want = expected_value(i);
       checks++;
+      if ($isunknown(want))
+        fail($sformatf("expected %0s = %b has unknown bits", output_name(i), want));
       if (got !== want) fail($sformatf("%0s = %b, expected %b", output_name(i), got, want));
     end
+  endtask
+
+  // One clock: to the next falling edge, where every output shows the last rising edge's
+  // result and every input driven stands for the next one; then all outputs compared
+  task automatic tick();
+    @(negedge clk);
+    compare_outputs();
   endtask
 
   // Reset state (section 2): latches 0000, ports inputs, bus released, status 0
@@ -195,30 +217,55 @@ module tb_gls_exp8243;
   // ---------------------------------------------------------------------------------------
   // Reset from X
   // ---------------------------------------------------------------------------------------
-  task automatic reset_from_x();
+  // Outputs without unknown bits among the first `count` (the control outputs come first)
+  function automatic int unsigned known_outputs(input int unsigned count);
+    int unsigned known = 0;
+    for (int unsigned i = 0; i < count; i++) known += !$isunknown(output_value(i));
+    return known;
+  endfunction
+
+  // Before reset is first asserted every control output must have unknown bits: otherwise the
+  // start from X is not real and the reset checks below prove nothing
+  task automatic check_unknown_before_reset();
+    int unsigned unknown_controls;
     int unsigned unknown;
-    logic [3:0] value;
-    repeat (PRE_RESET_CLKS) @(negedge clk);
-    unknown = 0;
-    for (int unsigned i = 0; i < OUTPUTS; i++) begin
-      value = output_value(i);
-      unknown += $isunknown(value);
+    unknown_controls = CONTROLS - known_outputs(CONTROLS);
+    unknown = OUTPUTS - known_outputs(OUTPUTS);
+    $display("before reset: %0d of %0d control outputs unknown, %0d of %0d outputs",
+             unknown_controls, CONTROLS, unknown, OUTPUTS);
+    for (int unsigned i = 0; i < CONTROLS; i++) begin
+      checks++;
+      if (!$isunknown(output_value(i)))
+        fail($sformatf(
+             "%0s = %b known before reset: not started from X", output_name(i), output_value(i)));
     end
-    $display("before reset: %0d of %0d outputs unknown", unknown, OUTPUTS);
-    // Off the clock edges: the reset is asynchronous
+  endtask
+
+  task automatic reset_from_x();
+    longint unsigned edges_at_reset;
+    repeat (PRE_RESET_CLKS) @(negedge clk);
+    check_unknown_before_reset();
+    expect_reset_state();
+    // Off the clock edges: the reset acts at once (section 2), checked before the next edge
     #(CLK_PERIOD_PS / 4);
     reset_i = 1'b1;
+    edges_at_reset = edges;
+    #(RESET_CHECK_PS);
+    phase = "reset asserted";
+    if (edges != edges_at_reset) fail("a clock edge passed before the check of reset at once");
+    compare_outputs();
+    $display("reset at once: every output at its reset value %0d ps after reset_i rose, before %0s",
+             RESET_CHECK_PS, "any clock edge");
     repeat (RESET_CLKS / 2) @(negedge clk);
-    // The pins take their idle levels while reset holds: PROG and CS high, bus released
+    // The pins take their idle levels while reset holds: PROG and CS high; the bus stays
+    // unknown outside the windows
     prog_i = 1'b1;
     cs_ni = 1'b1;
-    mcu_bus = RELEASED;
     short_prog_clear_i = 1'b0;
     ext_q[0] = 4'hA;
     ext_q[1] = 4'h5;
     ext_q[2] = 4'h9;
     ext_q[3] = 4'h3;
-    expect_reset_state();
     repeat (RESET_CLKS / 2 - 1) @(negedge clk);
     phase = "in reset";
     tick();
@@ -229,20 +276,22 @@ module tb_gls_exp8243;
   endtask
 
   task automatic check_known();
-    logic [3:0] value;
+    int unsigned known_controls;
+    int unsigned known;
     for (int unsigned i = 0; i < OUTPUTS; i++) begin
-      value = output_value(i);
       checks++;
-      if ($isunknown(value)) fail({output_name(i), " unknown after reset"});
+      if ($isunknown(output_value(i))) fail({output_name(i), " unknown after reset"});
     end
     repeat (KNOWN_CLKS) tick();
+    known_controls = known_outputs(CONTROLS);
+    known = known_outputs(OUTPUTS);
     $display("control outputs known after reset, each at its reset value over %0d clocks:",
              KNOWN_CLKS);
     for (int unsigned i = 0; i < CONTROLS; i++)
       $display("  %-12s = %0h", output_name(i), output_value(i));
     $display("data outputs known at their reset values: bus_o, p4_o .. p7_o");
-    $display("outputs known after reset: %0d of %0d control outputs, %0d of %0d outputs", CONTROLS,
-             CONTROLS, OUTPUTS, OUTPUTS);
+    $display("outputs known after reset: %0d of %0d control outputs, %0d of %0d outputs",
+             known_controls, CONTROLS, known, OUTPUTS);
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -258,28 +307,37 @@ module tb_gls_exp8243;
     longint unsigned next;
     bit accepted;
     accepted = low_clks >= PROG_MIN_LOW;
+    // A read returns the pins as the released port shows them only with D - W >= N + 1
+    // (section 7); the expectation below relies on it
+    if (code == CODE_READ && READ_DELAY < PROG_MIN_LOW + SYNC_STAGES + 1)
+      fail("READ_DELAY - PROG_MIN_LOW < SYNC_STAGES + 1: read data not the released pins");
     cs_ni = 1'b0;
+    repeat (CMD_SETUP_CLKS - BUS_SETUP_CLKS) tick();
     mcu_bus = {code, port};
-    repeat (CMD_SETUP_CLKS) tick();
+    repeat (BUS_SETUP_CLKS) tick();
     prog_i = 1'b0;
     fall = edges + 1 + SYNC_STAGES - 1;
     rise = 0;
     rise_sync = 0;
     for (int unsigned k = 0; rise == 0 || edges < rise + 1 + BUS_HOLD_CLKS; k++) begin
       next = edges + 1;
-      if (k == DATA_AT_CLKS) mcu_bus = (code == CODE_READ) ? RELEASED : data;
+      // k periods after PROG's fall: the command's window closes; a write's data window opens
+      // before the rise and closes after it (a read's bus is the expander's, or unknown)
+      if (k == BUS_WINDOW_CLKS) mcu_bus = 'x;
+      if (code != CODE_READ && k + BUS_SETUP_CLKS == low_clks) mcu_bus = data;
       if (k == low_clks) begin
         prog_i = 1'b1;
         rise_sync = next;
         rise = next + SYNC_STAGES - 1;
       end
-      if (rise != 0 && next == rise_sync + BUS_HOLD_CLKS) mcu_bus = RELEASED;
+      if (k == low_clks + BUS_WINDOW_CLKS) mcu_bus = 'x;
       // F + W: a read's port becomes an input
       if (accepted && code == CODE_READ && next == fall + PROG_MIN_LOW) exp_oe[port] = 4'h0;
-      // F + D: the read drives the port's pins as they stand with the port released
-      if (code == CODE_READ && next == fall + READ_DELAY && rise == 0) begin
+      // F + D, if synchronized PROG is still 0 before it (n >= D, R >= F + D): the read
+      // drives the port's pins as they stand with the port released (since F + W <= F + D)
+      if (code == CODE_READ && next == fall + READ_DELAY && (rise == 0 || rise >= next)) begin
         exp_bus_oe = 1'b1;
-        exp_bus = exp_oe[port] != 4'h0 ? exp_latch[port] : ext_q[port];
+        exp_bus = ext_q[port];
       end
       // R + 1: the bus released; the update of a write, OR or AND, or a short pulse recorded
       if (rise != 0 && next == rise + 1) begin

@@ -1,7 +1,7 @@
 // Gate-level test of a bedrock_ppi netlist in Icarus Verilog with the ASAP7 cell models (zero
-// delay): every input and flop at X, reset, every output known with its reset value, then mode
-// 0 reads, a refused write, a mode 1 strobed input on port A and its status and data read back
-// over APB, checked edge by edge against the parallel interface's specification.
+// delay, pad loopbacks a quarter period): every input and flop at X, reset values at once, then
+// mode 0 reads, a refused write, a mode 1 strobed input on port A, a mode 1 output on port B,
+// status and data read back, checked edge by edge against the specification.
 `timescale 1ps / 1ps
 module tb_gls_ppi;
   localparam int unsigned SYNC_STAGES = 2;  // the netlist's default (specification section 2)
@@ -12,8 +12,16 @@ module tb_gls_ppi;
   localparam int unsigned SETTLE_CLKS = 8;  // after the release: the reset synchronizer, margin
   localparam int unsigned KNOWN_CLKS = 64;  // clocks the outputs must stay known and at reset
   localparam int unsigned STB_LOW_CLKS = 4;  // at least 2 (section 7)
+  localparam int unsigned ACK_LOW_CLKS = 4;  // at least 2 (section 7)
+  localparam int unsigned DATA_HOLD_CLKS = 2;  // port A held 2 T after STB's fall (section 7)
+  // The mode 0 read of port A below holds the pins DATA_HOLD_CLKS from its sample edge
+  if (SYNC_STAGES < DATA_HOLD_CLKS) $fatal(1, "SYNC_STAGES below DATA_HOLD_CLKS");
   localparam int unsigned GAP_CLKS = 4;  // idle clocks between steps
   localparam longint unsigned WATCHDOG_CLKS = 1000;
+  // The block's own pad drive back at its inputs, so that no input changes at a clock edge
+  localparam int unsigned PAD_DELAY_PS = CLK_PERIOD_PS / 4;
+  // After reset_i rises: the reset acts at once, so the outputs are checked before any edge
+  localparam int unsigned RESET_CHECK_PS = CLK_PERIOD_PS / 8;
 
   // Register offsets (section 4)
   localparam logic [11:0] ADDR_PORT_A = 12'h000;
@@ -35,13 +43,25 @@ module tb_gls_ppi;
   localparam int unsigned PC_STBA = 4;
   localparam int unsigned PC_IBFA = 5;
   localparam int unsigned PC_FREE_HIGH = 7;
+  // Then group A mode 0 with port A input, PC7..PC4 free outputs; group B mode 1 with port B
+  // output; PC3 a free input (section 5): 1 00 1 0 1 0 1
+  localparam logic [7:0] MODE_A0_IN_B1_OUT = 8'h95;
+  localparam logic [7:0] BSR_SET_INTE_B = {4'b0000, 3'd2, 1'b1};  // PC2, ACKB's position
+  // Port C roles (section 6): PC7..PC4 free outputs, PC3 free input, PC2 ACKB, PC1 OBFB_N,
+  // PC0 INTRB
+  localparam logic [7:0] PC_DRIVEN_B1_OUT = 8'b1111_0011;
+  localparam int unsigned PC_INTRB = 0;
+  localparam int unsigned PC_OBFB_N = 1;
+  localparam int unsigned PC_ACKB = 2;
+  localparam int unsigned PC_FREE_IN = 3;
 
   // Levels the peripheral gives the pins it does not leave to the block
   localparam logic [7:0] EXT_A = 8'h66;
   localparam logic [7:0] EXT_B = 8'h3C;
-  localparam logic [7:0] EXT_C = 8'h35;  // STBA (PC4) idles high
+  localparam logic [7:0] EXT_C = 8'h35;  // STBA (PC4) and ACKB (PC2) idle high
   localparam logic [7:0] BYTE_IN = 8'hC3;  // strobed into port A
   localparam logic [7:0] BYTE_B = 8'h5A;  // written to port B
+  localparam logic [7:0] BYTE_B_OUT = 8'hA6;  // written to port B in mode 1 output
 
   localparam int unsigned CONTROLS = 7;  // the first seven outputs below
   localparam int unsigned OUTPUTS = 10;
@@ -71,12 +91,25 @@ module tb_gls_ppi;
   logic [7:0] ext_a = 'x;
   logic [7:0] ext_b = 'x;
   logic [7:0] ext_c = 'x;
+  // The block's outputs as its pads show them, PAD_DELAY_PS after each edge
+  wire [7:0] pa_o_pad;
+  wire [7:0] pa_oe_pad;
+  wire [7:0] pb_o_pad;
+  wire [7:0] pb_oe_pad;
+  wire [7:0] pc_o_pad;
+  wire [7:0] pc_oe_pad;
 
   // Pads: the block's drive wins where it is enabled, the peripheral's level shows otherwise
+  assign #(PAD_DELAY_PS) pa_o_pad  = pa_o;
+  assign #(PAD_DELAY_PS) pa_oe_pad = pa_oe_o;
+  assign #(PAD_DELAY_PS) pb_o_pad  = pb_o;
+  assign #(PAD_DELAY_PS) pb_oe_pad = pb_oe_o;
+  assign #(PAD_DELAY_PS) pc_o_pad  = pc_o;
+  assign #(PAD_DELAY_PS) pc_oe_pad = pc_oe_o;
   for (genvar b = 0; b < 8; b++) begin : gen_pads
-    assign pa_i[b] = pa_oe_o[b] ? pa_o[b] : ext_a[b];
-    assign pb_i[b] = pb_oe_o[b] ? pb_o[b] : ext_b[b];
-    assign pc_i[b] = pc_oe_o[b] ? pc_o[b] : ext_c[b];
+    assign pa_i[b] = pa_oe_pad[b] ? pa_o_pad[b] : ext_a[b];
+    assign pb_i[b] = pb_oe_pad[b] ? pb_o_pad[b] : ext_b[b];
+    assign pc_i[b] = pc_oe_pad[b] ? pc_o_pad[b] : ext_c[b];
   end
 
   bedrock_ppi dut (
@@ -187,23 +220,30 @@ module tb_gls_ppi;
     endcase
   endfunction
 
-  // One clock: to the next falling edge, where every output shows the last rising edge's
-  // result and every input driven stands for the next one; then all outputs compared
-  task automatic tick();
+  // Every output compared with its expected value after the last edge; an expectation with
+  // unknown bits is a bench error, since !== would let it match an unknown output
+  task automatic compare_outputs();
     logic [31:0] got;
     logic [31:0] want;
-    @(negedge clk);
     for (int unsigned i = 0; i < OUTPUTS; i++) begin
       got  = output_value(i);
       want = expected_value(i);
+      checks++;
       if (i == OUTPUTS - 1 && !prdata_given) begin
-        checks++;
         if ($isunknown(got)) fail($sformatf("prdata_o = %h has unknown bits", got));
-      end else begin
-        checks++;
-        if (got !== want) fail($sformatf("%0s = %h, expected %h", output_name(i), got, want));
+      end else if ($isunknown(want)) begin
+        fail($sformatf("expected %0s = %h has unknown bits", output_name(i), want));
+      end else if (got !== want) begin
+        fail($sformatf("%0s = %h, expected %h", output_name(i), got, want));
       end
     end
+  endtask
+
+  // One clock: to the next falling edge, where every output shows the last rising edge's
+  // result and every input driven stands for the next one; then all outputs compared
+  task automatic tick();
+    @(negedge clk);
+    compare_outputs();
   endtask
 
   task automatic idle(input int unsigned clocks);
@@ -237,7 +277,8 @@ module tb_gls_ppi;
     penable_i = 1'b0;
     pwrite_i = write;
     paddr_i = addr;
-    pwdata_i = write ? wdata : '0;
+    // A read's write data are unknown (APB4 drives them in writes only), its strobes 0 (APB4)
+    pwdata_i = write ? wdata : 'x;
     pstrb_i = write ? 4'hF : 4'h0;
     exp_pready = 1'b1;
     exp_pslverr = refused;
@@ -252,14 +293,20 @@ module tb_gls_ppi;
     prdata_given = 1'b1;
   endtask
 
-  task automatic apb_access();
-    tick();
+  // Between transfers only psel_i and penable_i are known: the block must not use the rest
+  // (pprot_i, which the block ignores, stays unknown throughout)
+  task automatic apb_bus_idle();
     psel_i = 1'b0;
     penable_i = 1'b0;
-    pwrite_i = 1'b0;
-    paddr_i = '0;
-    pwdata_i = '0;
-    pstrb_i = '0;
+    pwrite_i = 1'bx;
+    paddr_i = 'x;
+    pwdata_i = 'x;
+    pstrb_i = 'x;
+  endtask
+
+  task automatic apb_access();
+    tick();
+    apb_bus_idle();
     idle(GAP_CLKS);
   endtask
 
@@ -271,30 +318,51 @@ module tb_gls_ppi;
   // ---------------------------------------------------------------------------------------
   // Reset from X
   // ---------------------------------------------------------------------------------------
-  task automatic reset_from_x();
+  // Outputs without unknown bits among the first `count` (the control outputs come first)
+  function automatic int unsigned known_outputs(input int unsigned count);
+    int unsigned known = 0;
+    for (int unsigned i = 0; i < count; i++) known += !$isunknown(output_value(i));
+    return known;
+  endfunction
+
+  // Before reset is first asserted every control output must have unknown bits: otherwise the
+  // start from X is not real and the reset checks below prove nothing
+  task automatic check_unknown_before_reset();
+    int unsigned unknown_controls;
     int unsigned unknown;
-    logic [31:0] value;
-    repeat (PRE_RESET_CLKS) @(negedge clk);
-    unknown = 0;
-    for (int unsigned i = 0; i < OUTPUTS; i++) begin
-      value = output_value(i);
-      unknown += $isunknown(value);
+    unknown_controls = CONTROLS - known_outputs(CONTROLS);
+    unknown = OUTPUTS - known_outputs(OUTPUTS);
+    $display("before reset: %0d of %0d control outputs unknown, %0d of %0d outputs",
+             unknown_controls, CONTROLS, unknown, OUTPUTS);
+    for (int unsigned i = 0; i < CONTROLS; i++) begin
+      checks++;
+      if (!$isunknown(output_value(i)))
+        fail($sformatf(
+             "%0s = %h known before reset: not started from X", output_name(i), output_value(i)));
     end
-    $display("before reset: %0d of %0d outputs unknown", unknown, OUTPUTS);
+  endtask
+
+  task automatic reset_from_x();
+    longint unsigned edges_at_reset;
+    repeat (PRE_RESET_CLKS) @(negedge clk);
+    check_unknown_before_reset();
+    expect_reset_state();
+    // Off the clock edges: the reset acts at once (section 2), checked before the next edge
     #(CLK_PERIOD_PS / 4);
     reset_i = 1'b1;
+    edges_at_reset = edges;
+    #(RESET_CHECK_PS);
+    phase = "reset asserted";
+    if (edges != edges_at_reset) fail("a clock edge passed before the check of reset at once");
+    compare_outputs();
+    $display("reset at once: every output at its reset value %0d ps after reset_i rose, before %0s",
+             RESET_CHECK_PS, "any clock edge");
     repeat (RESET_CLKS / 2) @(negedge clk);
-    psel_i = 1'b0;
-    penable_i = 1'b0;
-    pwrite_i = 1'b0;
-    paddr_i = '0;
-    pwdata_i = '0;
-    pstrb_i = '0;
-    pprot_i = '0;
-    ext_a = EXT_A;
+    // The controls and the pins of ports B and C turn known halfway; the other APB inputs stay
+    // unknown between transfers, port A's pins outside the windows the spec samples them in
+    apb_bus_idle();
     ext_b = EXT_B;
     ext_c = EXT_C;
-    expect_reset_state();
     repeat (RESET_CLKS / 2 - 1) @(negedge clk);
     phase = "in reset";
     tick();
@@ -305,29 +373,97 @@ module tb_gls_ppi;
   endtask
 
   task automatic check_known();
-    logic [31:0] value;
+    int unsigned known_controls;
+    int unsigned known;
     for (int unsigned i = 0; i < OUTPUTS; i++) begin
-      value = output_value(i);
       checks++;
-      if ($isunknown(value)) fail({output_name(i), " unknown after reset"});
+      if ($isunknown(output_value(i))) fail({output_name(i), " unknown after reset"});
     end
     idle(KNOWN_CLKS);
+    known_controls = known_outputs(CONTROLS);
+    known = known_outputs(OUTPUTS);
     $display("control outputs known after reset, each at its reset value over %0d clocks:",
              KNOWN_CLKS);
     for (int unsigned i = 0; i < CONTROLS; i++)
       $display("  %-9s = %0h", output_name(i), output_value(i));
     $display("data outputs known at their reset values: pa_o, pb_o, prdata_o");
-    $display("outputs known after reset: %0d of %0d control outputs, %0d of %0d outputs", CONTROLS,
-             CONTROLS, OUTPUTS, OUTPUTS);
+    $display("outputs known after reset: %0d of %0d control outputs, %0d of %0d outputs",
+             known_controls, CONTROLS, known, OUTPUTS);
   endtask
 
   // ---------------------------------------------------------------------------------------
   // Directed scenario
   // ---------------------------------------------------------------------------------------
+  // Mode 1 strobed output on port B (sections 5, 8, 10, 11): INTE B set raises INTRB at once
+  // (buffer empty, ACKB high); the write's access edge puts the byte on pb_o, OBFB_N low and
+  // INTRB low; ACKB's fall, taken by its first flop at P_F, acts at P_F + S (OBFB_N high,
+  // INTRB still low while ACKB is seen low); its rise acts at P_R + S (INTRB and irq_o high)
+  task automatic run_mode1_output_b();
+    longint unsigned write_edge;  // the PORT_B write's access edge
+    longint unsigned ack_fall;  // P_F
+    longint unsigned ack_rise;  // P_R
+    longint unsigned next;
+    phase = "mode set 95H";
+    apb_setup(1'b1, ADDR_CONTROL, 32'(MODE_A0_IN_B1_OUT), 1'b0, '0);
+    // Every latch and flag cleared; OBFB_N high (buffer empty), INTRB 0 (INTE B 0)
+    exp_pa = '0;
+    exp_pa_oe = '0;
+    exp_pb = '0;
+    exp_pb_oe = 8'hFF;
+    exp_pc = 8'h00;
+    exp_pc[PC_OBFB_N] = 1'b1;
+    exp_pc_oe = PC_DRIVEN_B1_OUT;
+    exp_irq = 1'b0;
+    apb_access();
+    phase = "bit set INTE B";
+    apb_setup(1'b1, ADDR_CONTROL, 32'(BSR_SET_INTE_B), 1'b0, '0);
+    exp_pc[PC_INTRB] = 1'b1;
+    exp_irq = 1'b1;
+    apb_access();
+    phase = "PORT_B write, mode 1";
+    apb_setup(1'b1, ADDR_PORT_B, 32'(BYTE_B_OUT), 1'b0, '0);
+    write_edge = edges + 1;
+    exp_pb = BYTE_B_OUT;
+    exp_pc[PC_OBFB_N] = 1'b0;
+    exp_pc[PC_INTRB] = 1'b0;
+    exp_irq = 1'b0;
+    apb_access();
+    phase = "ACKB acknowledge";
+    ext_c[PC_ACKB] = 1'b0;
+    ack_fall = edges + 1;
+    ack_rise = ack_fall + ACK_LOW_CLKS;
+    while (edges < ack_rise + SYNC_STAGES + 2) begin
+      next = edges + 1;
+      if (next == ack_fall + SYNC_STAGES) exp_pc[PC_OBFB_N] = 1'b1;
+      if (next == ack_rise) ext_c[PC_ACKB] = 1'b1;
+      if (next == ack_rise + SYNC_STAGES) begin
+        exp_pc[PC_INTRB] = 1'b1;
+        exp_irq = 1'b1;
+      end
+      tick();
+    end
+    // Port B reads its output latch; port C {PC7..PC4 latches, PC3 pin, INTE B, OBFB_N,
+    // INTRB} (section 6)
+    phase = "mode 1 output reads";
+    apb_read(ADDR_PORT_B, 32'(BYTE_B_OUT));
+    apb_read(ADDR_PORT_C, {24'h0, 4'h0, EXT_C[PC_FREE_IN], 1'b1, 1'b1, 1'b1});
+    apb_read(ADDR_CONTROL, 32'(MODE_A0_IN_B1_OUT));
+    $display("mode 1 output: PORT_B written at edge %0d, ACKB taken low at %0d, high at %0d",
+             write_edge, ack_fall + SYNC_STAGES, ack_rise + SYNC_STAGES);
+  endtask
+
   task automatic run_directed();
     // Mode 0, every port an input (CONTROL 9BH): pins as seen, writes to port A refused
     phase = "reset mode reads";
     apb_read(ADDR_CONTROL, 32'(CONTROL_RESET));
+    // Port A's pins are unknown but where the spec samples them: a mode 0 read at setup edge s
+    // returns them as their first flops took them at s - S (section 7), here the next edge;
+    // held 2 T like strobed data
+    ext_a = EXT_A;
+    idle(DATA_HOLD_CLKS);
+    ext_a = 'x;
+    idle(SYNC_STAGES - DATA_HOLD_CLKS);
+    apb_read(ADDR_PORT_A, 32'(EXT_A));
     apb_read(ADDR_PORT_B, 32'(EXT_B));
     apb_read(ADDR_PORT_C, 32'(EXT_C));
     phase = "refused PORT_A write";
@@ -365,8 +501,8 @@ module tb_gls_ppi;
         exp_pc[PC_INTRA] = 1'b1;
         exp_irq = 1'b1;
       end
-      // data held 2 T after the fall (section 7), then the peripheral moves on
-      if (k == 2) ext_a = EXT_A;
+      // data from STB's fall (setup 0) until 2 T after it (section 7), unknown after
+      if (k == DATA_HOLD_CLKS) ext_a = 'x;
       tick();
     end
 
@@ -381,9 +517,12 @@ module tb_gls_ppi;
     apb_read(ADDR_PORT_B, 32'(BYTE_B));
     apb_read(ADDR_STATUS, 32'h0);
     apb_read(ADDR_CONTROL, 32'(MODE_A1_IN_B0_OUT));
+    run_mode1_output_b();
     $display("directed: reads in mode 0, a refused write, mode set %h, PORT_B %h, PC7 and",
              MODE_A1_IN_B0_OUT, BYTE_B);
-    $display("  INTE A_IN set, %h strobed into port A, status and byte read back", BYTE_IN);
+    $display("  INTE A_IN set, %h strobed into port A, status and byte read back; mode set %h,",
+             BYTE_IN, MODE_A0_IN_B1_OUT);
+    $display("  INTE B set, %h written to port B in mode 1 and acknowledged", BYTE_B_OUT);
   endtask
 
   initial begin

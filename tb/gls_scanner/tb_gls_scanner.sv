@@ -1,8 +1,8 @@
 // Gate-level test of a bedrock_scanner netlist (8 x 8) in Icarus Verilog with the ASAP7 cell
-// models (zero delay): every input and flop at X, reset, every output known with its reset
-// value, then a configuration over APB, the row drive of every scan, one contact closed and
-// opened again: both events, the STATE bits and the interrupt checked against the formulas of
-// the scanner's specification.
+// models (zero delay, pads a quarter period): every input and flop at X, reset values at once,
+// then a configuration over APB, the row drive of every scan, one contact closed and opened
+// again: both events, the STATE bits and the interrupt (at the edge of its IRQ_STATUS bit)
+// checked against the scanner's specification, at every clock edge.
 `timescale 1ps / 1ps
 module tb_gls_scanner;
   // The netlist's parameters, the defaults (specification section 2)
@@ -18,7 +18,10 @@ module tb_gls_scanner;
   // Clocks the outputs must stay known and at reset, longer than the state memory's clear
   localparam int unsigned KNOWN_CLKS = 2 * LINES;
   localparam int unsigned GAP_CLKS = 2;  // idle clocks after each transfer
-  localparam int unsigned IRQ_SLACK = 1;  // irq_o may follow its IRQ_STATUS bit one edge late
+  // The row pads' round trip to the columns, so that sense_i never changes at a clock edge
+  localparam int unsigned PAD_DELAY_PS = CLK_PERIOD_PS / 4;
+  // After reset_i rises: the reset acts at once, so the outputs are checked before any edge
+  localparam int unsigned RESET_CHECK_PS = CLK_PERIOD_PS / 8;
   localparam longint unsigned WATCHDOG_CLKS = 3000;
 
   // Register offsets and fields (section 7)
@@ -80,7 +83,7 @@ module tb_gls_scanner;
     for (genvar r = 0; r < ROWS; r++) begin : gen_rows
       assign rows_closed[r] = closed[r*COLS+c];
     end
-    assign sense_i[c] = pads_known ? !(|(scan_oe_o & ~scan_o & rows_closed)) : 1'bx;
+    assign #(PAD_DELAY_PS) sense_i[c] = pads_known ? !(|(scan_oe_o & ~scan_o & rows_closed)) : 1'bx;
   end
 
   bedrock_scanner dut (
@@ -117,9 +120,9 @@ module tb_gls_scanner;
   logic exp_pslverr;
   logic exp_evt_valid;
   logic [25:0] exp_evt_data;
+  // irq_o is set at the edge at which its IRQ_STATUS or IRQ_EN bit changes: section 7 does
+  // not name the edge; the supervisor's specification gives that rule for its irq_o
   logic exp_irq;
-  logic irq_before;  // the value before its last change, allowed for IRQ_SLACK edges
-  longint unsigned irq_change = 0;
   // Scans: none before the first start edge A0, then one every T_P clocks
   bit scanning = 1'b0;
   longint unsigned first_start;
@@ -189,14 +192,13 @@ module tb_gls_scanner;
     endcase
   endfunction
 
-  // One clock: to the next falling edge, where every output shows the last rising edge's
-  // result and every input driven stands for the next one; then all outputs compared
-  task automatic tick();
+  // Every output compared with its expected value after the last edge; an expectation with
+  // unknown bits is a bench error, since !== would let it match an unknown output
+  task automatic compare_outputs();
     logic [ROWS-1:0] row;
     logic [ROWS-1:0] released;
     logic [31:0] want[OUTPUTS];
     logic [31:0] got;
-    @(negedge clk);
     row = driven_row(edges);
     released = ~row;
     want[0] = 32'(exp_pready);
@@ -211,29 +213,31 @@ module tb_gls_scanner;
       checks++;
       if (i == 6 && !prdata_given) begin
         if ($isunknown(got)) fail($sformatf("prdata_o = %h has unknown bits", got));
-      end else if (i == 3 && edges <= irq_change + IRQ_SLACK && got === 32'(irq_before)) begin
-        // not yet followed
+      end else if ($isunknown(want[i])) begin
+        fail($sformatf("expected %0s = %h has unknown bits", output_name(i), want[i]));
       end else if (got !== want[i]) begin
         fail($sformatf("%0s = %h, expected %h", output_name(i), got, want[i]));
       end
     end
     // The beat is stable while it waits (section 6)
-    if (exp_evt_valid) begin
+    if (exp_evt_valid === 1'b1) begin
       checks++;
+      if ($isunknown(exp_evt_data))
+        fail($sformatf("expected evt_data_o = %h has unknown bits", exp_evt_data));
       if (evt_data_o !== exp_evt_data)
         fail($sformatf("evt_data_o = %h, expected %h", evt_data_o, exp_evt_data));
     end
   endtask
 
-  task automatic idle(input int unsigned clocks);
-    repeat (clocks) tick();
+  // One clock: to the next falling edge, where every output shows the last rising edge's
+  // result and every input driven stands for the next one; then all outputs compared
+  task automatic tick();
+    @(negedge clk);
+    compare_outputs();
   endtask
 
-  // The interrupt's expectation from the next edge on
-  task automatic expect_irq(input logic value);
-    irq_before = exp_irq;
-    exp_irq = value;
-    irq_change = edges + 1;
+  task automatic idle(input int unsigned clocks);
+    repeat (clocks) tick();
   endtask
 
   // Runs to the edge before `edge`, so that expectations set next apply from `edge`
@@ -252,7 +256,8 @@ module tb_gls_scanner;
     penable_i = 1'b0;
     pwrite_i = write;
     paddr_i = addr;
-    pwdata_i = write ? wdata : '0;
+    // A read's write data are unknown (APB4 drives them in writes only), its strobes 0 (APB4)
+    pwdata_i = write ? wdata : 'x;
     pstrb_i = write ? 4'hF : 4'h0;
     exp_pready = 1'b1;
     exp_pslverr = refused;
@@ -267,14 +272,20 @@ module tb_gls_scanner;
     prdata_given = 1'b1;
   endtask
 
-  task automatic apb_access();
-    tick();
+  // Between transfers only psel_i and penable_i are known: the block must not use the rest
+  // (pprot_i, which the block ignores, stays unknown throughout)
+  task automatic apb_bus_idle();
     psel_i = 1'b0;
     penable_i = 1'b0;
-    pwrite_i = 1'b0;
-    paddr_i = '0;
-    pwdata_i = '0;
-    pstrb_i = '0;
+    pwrite_i = 1'bx;
+    paddr_i = 'x;
+    pwdata_i = 'x;
+    pstrb_i = 'x;
+  endtask
+
+  task automatic apb_access();
+    tick();
+    apb_bus_idle();
     idle(GAP_CLKS);
   endtask
 
@@ -298,29 +309,8 @@ module tb_gls_scanner;
   // ---------------------------------------------------------------------------------------
   // Reset from X
   // ---------------------------------------------------------------------------------------
-  task automatic reset_from_x();
-    int unsigned unknown;
-    logic [31:0] value;
-    repeat (PRE_RESET_CLKS) @(negedge clk);
-    unknown = 0;
-    for (int unsigned i = 0; i < OUTPUTS; i++) begin
-      value = output_value(i);
-      unknown += $isunknown(value);
-    end
-    $display("before reset: %0d of %0d outputs unknown", unknown, OUTPUTS);
-    #(CLK_PERIOD_PS / 4);
-    reset_i = 1'b1;
-    repeat (RESET_CLKS / 2) @(negedge clk);
-    psel_i = 1'b0;
-    penable_i = 1'b0;
-    pwrite_i = 1'b0;
-    paddr_i = '0;
-    pwdata_i = '0;
-    pstrb_i = '0;
-    pprot_i = '0;
-    evt_ready_i = 1'b0;
-    pads_known = 1'b1;
-    // Reset values (sections 3, 5, 7): rows released, FIFO empty, no interrupt, APB outputs 0
+  // Reset values (sections 3, 5, 7): rows released, FIFO empty, no interrupt, APB outputs 0
+  task automatic expect_reset_state();
     exp_prdata = '0;
     prdata_given = 1'b1;
     exp_pready = 1'b0;
@@ -328,7 +318,52 @@ module tb_gls_scanner;
     exp_evt_valid = 1'b0;
     exp_evt_data = '0;
     exp_irq = 1'b0;
-    irq_before = 1'b0;
+  endtask
+
+  // Outputs without unknown bits among the first `count` (the control outputs come first)
+  function automatic int unsigned known_outputs(input int unsigned count);
+    int unsigned known = 0;
+    for (int unsigned i = 0; i < count; i++) known += !$isunknown(output_value(i));
+    return known;
+  endfunction
+
+  // Before reset is first asserted every control output must have unknown bits: otherwise the
+  // start from X is not real and the reset checks below prove nothing
+  task automatic check_unknown_before_reset();
+    int unsigned unknown_controls;
+    int unsigned unknown;
+    unknown_controls = CONTROLS - known_outputs(CONTROLS);
+    unknown = OUTPUTS - known_outputs(OUTPUTS);
+    $display("before reset: %0d of %0d control outputs unknown, %0d of %0d outputs",
+             unknown_controls, CONTROLS, unknown, OUTPUTS);
+    for (int unsigned i = 0; i < CONTROLS; i++) begin
+      checks++;
+      if (!$isunknown(output_value(i)))
+        fail($sformatf(
+             "%0s = %h known before reset: not started from X", output_name(i), output_value(i)));
+    end
+  endtask
+
+  task automatic reset_from_x();
+    longint unsigned edges_at_reset;
+    repeat (PRE_RESET_CLKS) @(negedge clk);
+    check_unknown_before_reset();
+    expect_reset_state();
+    // Off the clock edges: the reset acts at once (section 3), checked before the next edge
+    #(CLK_PERIOD_PS / 4);
+    reset_i = 1'b1;
+    edges_at_reset = edges;
+    #(RESET_CHECK_PS);
+    phase = "reset asserted";
+    if (edges != edges_at_reset) fail("a clock edge passed before the check of reset at once");
+    compare_outputs();
+    $display("reset at once: every output at its reset value %0d ps after reset_i rose, before %0s",
+             RESET_CHECK_PS, "any clock edge");
+    repeat (RESET_CLKS / 2) @(negedge clk);
+    // The controls turn known halfway; the other APB inputs stay unknown between transfers
+    apb_bus_idle();
+    evt_ready_i = 1'b0;
+    pads_known  = 1'b1;
     repeat (RESET_CLKS / 2 - 1) @(negedge clk);
     phase = "in reset";
     tick();
@@ -339,21 +374,23 @@ module tb_gls_scanner;
   endtask
 
   task automatic check_known();
-    logic [31:0] value;
+    int unsigned known_controls;
+    int unsigned known;
     string note;
     for (int unsigned i = 0; i < OUTPUTS; i++) begin
-      value = output_value(i);
       checks++;
-      if ($isunknown(value)) fail({output_name(i), " unknown after reset"});
+      if ($isunknown(output_value(i))) fail({output_name(i), " unknown after reset"});
     end
     idle(KNOWN_CLKS);
+    known_controls = known_outputs(CONTROLS);
+    known = known_outputs(OUTPUTS);
     $display("control outputs known after reset, each at its reset value over %0d clocks:",
              KNOWN_CLKS);
     for (int unsigned i = 0; i < CONTROLS; i++)
       $display("  %-11s = %0h", output_name(i), output_value(i));
     $display("data outputs known at their reset values: prdata_o");
-    $display("outputs known after reset: %0d of %0d control outputs, %0d of %0d outputs", CONTROLS,
-             CONTROLS, OUTPUTS, OUTPUTS);
+    $display("outputs known after reset: %0d of %0d control outputs, %0d of %0d outputs",
+             known_controls, CONTROLS, known, OUTPUTS);
     note = $isunknown(evt_data_o) ? "has unknown bits" : "known";
     $display("evt_data_o (no reset value specified, not valid) after reset: %0s", note);
   endtask
@@ -366,8 +403,9 @@ module tb_gls_scanner;
                              input longint unsigned stamp);
     run_to(offer);
     exp_evt_valid = 1'b1;
-    exp_evt_data  = {1'b0, level, 8'(LINE), 16'(stamp)};
-    expect_irq(1'b1);
+    exp_evt_data = {1'b0, level, 8'(LINE), 16'(stamp)};
+    // IRQ_STATUS.EVENT sets at the edge the beat is written, irq_o with it (IRQ_EN.EVENT 1)
+    exp_irq = 1'b1;
     idle(4);
   endtask
 
@@ -416,8 +454,9 @@ module tb_gls_scanner;
     apb_setup(1'b0, ADDR_SCAN_COUNT, '0, 1'b0, scans_before(edges + 1));
     apb_access();
     take_beat();
+    // The write of 1 clears EVENT at the access edge, irq_o with it
     apb_setup(1'b1, ADDR_IRQ_STATUS, IRQ_EVENT, 1'b0, '0);
-    expect_irq(1'b0);
+    exp_irq = 1'b0;
     apb_access();
     $display("closed contact line %0d: event at edge %0d, %0d clocks after the first scan start",
              LINE, offer, offer - first_start);

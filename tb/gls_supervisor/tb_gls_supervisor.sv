@@ -1,7 +1,7 @@
 // Gate-level test of a bedrock_supervisor netlist in Icarus Verilog with the ASAP7 cell models
-// (zero delay): every input and flop at X, reset, every output known with its reset value, then
-// configuration over APB, ALE at a good period, ALE stopped: the stall's reset request, cause
-// and interrupt checked edge by edge against the supervisor's specification.
+// (zero delay): every input and flop at X, reset values at once, then configuration over APB,
+// ALE at a good period, ALE stopped: the stall's reset request, cause and interrupt checked
+// edge by edge against the supervisor's specification.
 `timescale 1ps / 1ps
 module tb_gls_supervisor;
   localparam int unsigned SYNC_STAGES = 2;  // the netlist's default (specification section 2)
@@ -12,6 +12,8 @@ module tb_gls_supervisor;
   localparam int unsigned SETTLE_CLKS = 8;  // after the release: the reset synchronizer, margin
   localparam int unsigned KNOWN_CLKS = 64;  // clocks the outputs must stay known and at reset
   localparam int unsigned GAP_CLKS = 2;  // idle clocks after each transfer
+  // After reset_i rises: the reset acts at once, so the outputs are checked before any edge
+  localparam int unsigned RESET_CHECK_PS = CLK_PERIOD_PS / 8;
   localparam longint unsigned WATCHDOG_CLKS = 2000;
 
   // ALE as the MCU makes it at f_xtal = f_clk: high 6 of every 30 periods (section 4)
@@ -100,7 +102,8 @@ module tb_gls_supervisor;
   logic exp_reset_req;
   logic exp_irq;
 
-  // ALE source: ALE_PULSES whole pulses, each rise driven just before its capture edge C
+  // ALE source, driven from tick(): ALE_PULSES whole pulses, each rise driven in the period
+  // before its capture edge C
   bit ale_run = 1'b0;
   int unsigned ale_rises = 0;
   int unsigned ale_clock = 0;
@@ -124,19 +127,6 @@ module tb_gls_supervisor;
   always @(posedge clk) begin
     edges++;
     if (edges > WATCHDOG_CLKS) fail($sformatf("watchdog: %0d clk_i edges", edges));
-  end
-
-  always @(negedge clk) begin
-    if (ale_run && (ale_rises < ALE_PULSES || ale_clock != 0)) begin
-      if (ale_clock == 0) begin
-        ale_i = 1'b1;
-        ale_capture[ale_rises] = edges + 1;
-        ale_rises++;
-      end else if (ale_clock == ALE_HIGH_CLKS) begin
-        ale_i = 1'b0;
-      end
-      ale_clock = (ale_clock + 1) % ALE_PERIOD_CLKS;
-    end
   end
 
   function automatic string output_name(input int unsigned index);
@@ -169,22 +159,46 @@ module tb_gls_supervisor;
     endcase
   endfunction
 
-  // One clock: to the next falling edge, where every output shows the last rising edge's
-  // result and every input driven stands for the next one; then all outputs compared
-  task automatic tick();
+  // Every output compared with its expected value after the last edge; an expectation with
+  // unknown bits is a bench error, since !== would let it match an unknown output
+  task automatic compare_outputs();
     logic [31:0] got;
     logic [31:0] want;
-    @(negedge clk);
     for (int unsigned i = 0; i < OUTPUTS; i++) begin
       got  = output_value(i);
       want = expected_value(i);
       checks++;
       if (i == OUTPUTS - 1 && !prdata_given) begin
         if ($isunknown(got)) fail($sformatf("prdata_o = %h has unknown bits", got));
+      end else if ($isunknown(want)) begin
+        fail($sformatf("expected %0s = %h has unknown bits", output_name(i), want));
       end else if (got !== want) begin
         fail($sformatf("%0s = %h, expected %h", output_name(i), got, want));
       end
     end
+  endtask
+
+  // ALE for the next edge, from the same thread as every other input
+  task automatic drive_ale();
+    if (ale_run && (ale_rises < ALE_PULSES || ale_clock != 0)) begin
+      if (ale_clock == 0) begin
+        ale_i = 1'b1;
+        ale_capture[ale_rises] = edges + 1;
+        ale_rises++;
+      end else if (ale_clock == ALE_HIGH_CLKS) begin
+        ale_i = 1'b0;
+      end
+      ale_clock = (ale_clock + 1) % ALE_PERIOD_CLKS;
+    end
+  endtask
+
+  // One clock: to the next falling edge, where every output shows the last rising edge's
+  // result and every input driven stands for the next one; then all outputs compared and ALE
+  // driven for the next edge
+  task automatic tick();
+    @(negedge clk);
+    compare_outputs();
+    drive_ale();
   endtask
 
   task automatic idle(input int unsigned clocks);
@@ -202,7 +216,8 @@ module tb_gls_supervisor;
     penable_i = 1'b0;
     pwrite_i = write;
     paddr_i = addr;
-    pwdata_i = write ? wdata : '0;
+    // A read's write data are unknown (APB4 drives them in writes only), its strobes 0 (APB4)
+    pwdata_i = write ? wdata : 'x;
     pstrb_i = write ? 4'hF : 4'h0;
     exp_pready = 1'b1;
     exp_pslverr = refused;
@@ -217,14 +232,20 @@ module tb_gls_supervisor;
     prdata_given = 1'b1;
   endtask
 
-  task automatic apb_access();
-    tick();
+  // Between transfers only psel_i and penable_i are known: the block must not use the rest
+  // (pprot_i, which the block ignores, stays unknown throughout)
+  task automatic apb_bus_idle();
     psel_i = 1'b0;
     penable_i = 1'b0;
-    pwrite_i = 1'b0;
-    paddr_i = '0;
-    pwdata_i = '0;
-    pstrb_i = '0;
+    pwrite_i = 1'bx;
+    paddr_i = 'x;
+    pwdata_i = 'x;
+    pstrb_i = 'x;
+  endtask
+
+  task automatic apb_access();
+    tick();
+    apb_bus_idle();
     idle(GAP_CLKS);
   endtask
 
@@ -241,35 +262,60 @@ module tb_gls_supervisor;
   // ---------------------------------------------------------------------------------------
   // Reset from X
   // ---------------------------------------------------------------------------------------
-  task automatic reset_from_x();
-    int unsigned unknown;
-    logic [31:0] value;
-    repeat (PRE_RESET_CLKS) @(negedge clk);
-    unknown = 0;
-    for (int unsigned i = 0; i < OUTPUTS; i++) begin
-      value = output_value(i);
-      unknown += $isunknown(value);
-    end
-    $display("before reset: %0d of %0d outputs unknown", unknown, OUTPUTS);
-    #(CLK_PERIOD_PS / 4);
-    reset_i = 1'b1;
-    repeat (RESET_CLKS / 2) @(negedge clk);
-    psel_i = 1'b0;
-    penable_i = 1'b0;
-    pwrite_i = 1'b0;
-    paddr_i = '0;
-    pwdata_i = '0;
-    pstrb_i = '0;
-    pprot_i = '0;
-    ale_i = 1'b0;
-    kick_i = 1'b0;
-    // Reset values (sections 3, 7): no request, no interrupt, APB outputs 0
+  // Reset values (sections 3, 7): no request, no interrupt, APB outputs 0
+  task automatic expect_reset_state();
     exp_prdata = '0;
     prdata_given = 1'b1;
     exp_pready = 1'b0;
     exp_pslverr = 1'b0;
     exp_reset_req = 1'b0;
     exp_irq = 1'b0;
+  endtask
+
+  // Outputs without unknown bits among the first `count` (the control outputs come first)
+  function automatic int unsigned known_outputs(input int unsigned count);
+    int unsigned known = 0;
+    for (int unsigned i = 0; i < count; i++) known += !$isunknown(output_value(i));
+    return known;
+  endfunction
+
+  // Before reset is first asserted every control output must have unknown bits: otherwise the
+  // start from X is not real and the reset checks below prove nothing
+  task automatic check_unknown_before_reset();
+    int unsigned unknown_controls;
+    int unsigned unknown;
+    unknown_controls = CONTROLS - known_outputs(CONTROLS);
+    unknown = OUTPUTS - known_outputs(OUTPUTS);
+    $display("before reset: %0d of %0d control outputs unknown, %0d of %0d outputs",
+             unknown_controls, CONTROLS, unknown, OUTPUTS);
+    for (int unsigned i = 0; i < CONTROLS; i++) begin
+      checks++;
+      if (!$isunknown(output_value(i)))
+        fail($sformatf(
+             "%0s = %h known before reset: not started from X", output_name(i), output_value(i)));
+    end
+  endtask
+
+  task automatic reset_from_x();
+    longint unsigned edges_at_reset;
+    repeat (PRE_RESET_CLKS) @(negedge clk);
+    check_unknown_before_reset();
+    expect_reset_state();
+    // Off the clock edges: the reset acts at once (section 3), checked before the next edge
+    #(CLK_PERIOD_PS / 4);
+    reset_i = 1'b1;
+    edges_at_reset = edges;
+    #(RESET_CHECK_PS);
+    phase = "reset asserted";
+    if (edges != edges_at_reset) fail("a clock edge passed before the check of reset at once");
+    compare_outputs();
+    $display("reset at once: every output at its reset value %0d ps after reset_i rose, before %0s",
+             RESET_CHECK_PS, "any clock edge");
+    repeat (RESET_CLKS / 2) @(negedge clk);
+    // The controls turn known halfway; the other APB inputs stay unknown between transfers
+    apb_bus_idle();
+    ale_i  = 1'b0;
+    kick_i = 1'b0;
     repeat (RESET_CLKS / 2 - 1) @(negedge clk);
     phase = "in reset";
     tick();
@@ -280,20 +326,22 @@ module tb_gls_supervisor;
   endtask
 
   task automatic check_known();
-    logic [31:0] value;
+    int unsigned known_controls;
+    int unsigned known;
     for (int unsigned i = 0; i < OUTPUTS; i++) begin
-      value = output_value(i);
       checks++;
-      if ($isunknown(value)) fail({output_name(i), " unknown after reset"});
+      if ($isunknown(output_value(i))) fail({output_name(i), " unknown after reset"});
     end
     idle(KNOWN_CLKS);
+    known_controls = known_outputs(CONTROLS);
+    known = known_outputs(OUTPUTS);
     $display("control outputs known after reset, each at its reset value over %0d clocks:",
              KNOWN_CLKS);
     for (int unsigned i = 0; i < CONTROLS; i++)
       $display("  %-11s = %0h", output_name(i), output_value(i));
     $display("data outputs known at their reset values: prdata_o");
-    $display("outputs known after reset: %0d of %0d control outputs, %0d of %0d outputs", CONTROLS,
-             CONTROLS, OUTPUTS, OUTPUTS);
+    $display("outputs known after reset: %0d of %0d control outputs, %0d of %0d outputs",
+             known_controls, CONTROLS, known, OUTPUTS);
   endtask
 
   // ---------------------------------------------------------------------------------------
