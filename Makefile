@@ -289,20 +289,29 @@ gls:
 
 # Gate-level simulation of a companion block's netlist in Icarus Verilog (zero delay) with the
 # ASAP7 cell models (gls-<block>, outside CI): tb/gls_<block> starts every input and flop at X,
-# checks every control output known after reset, then runs one directed scenario against the
-# block's specification. GLS_NETLIST_<block> picks the netlist; the default is the routed one
-# of make pnr-<block>, and a synthesized netlist runs the same way.
+# checks the reset values at once and every control output known after reset, then runs one
+# directed scenario against the block's specification. GLS_NETLIST_<block> picks the netlist;
+# the default is the routed one of make pnr-<block>, and a synthesized netlist runs the same way.
+# The build log may hold only the cell models' known "sorry: ifnone" lines (specify paths Icarus
+# does not support; the runs are zero delay); the run must print the scenario's "directed:"
+# summary and a pass line with a nonzero number of checks.
 GLS_BLOCK_NETLIST = $(or $(GLS_NETLIST_$*),$(BUILD)/pnr-$*/results/asap7/bedrock_$*/$*/6_final.v)
+GLS_KNOWN_BUILD_LINE := ^$(FLOW_HOME)/platforms/asap7/verilog/stdcell/[^:]+:[0-9]+: sorry: ifnone with an edge-sensitive path is not supported\.$$
 $(addprefix gls-,$(COMPANIONS)): gls-%:
 	@[ -f $(GLS_BLOCK_NETLIST) ] || { echo "$(GLS_BLOCK_NETLIST) not found: run make pnr-$* first"; exit 1; }
 	@[ -d "$(FLOW_HOME)/platforms/asap7" ] || { echo "FLOW_HOME does not hold the ASAP7 platform"; exit 1; }
-	@mkdir -p $(BUILD)/gls-$*; log=$(BUILD)/gls-$*/run.log; start=$$(date +%s); \
+	@mkdir -p $(BUILD)/gls-$*; log=$(BUILD)/gls-$*/run.log; blog=$(BUILD)/gls-$*/build.log; \
+	start=$$(date +%s); \
 	echo "gls-$*: netlist $(GLS_BLOCK_NETLIST)"; \
 	iverilog -g2012 -s tb_gls_$* -o $(BUILD)/gls-$*/tb_gls_$*.vvp tb/gls_$*/tb_gls_$*.sv \
-	  $(GLS_BLOCK_NETLIST) $(GLS_CELLS) > $(BUILD)/gls-$*/build.log 2>&1 || \
-	  { tail -n 20 $(BUILD)/gls-$*/build.log; echo "BUILD FAILED: gls-$*"; exit 1; }; \
+	  $(GLS_BLOCK_NETLIST) $(GLS_CELLS) > $$blog 2>&1 || \
+	  { tail -n 20 $$blog; echo "BUILD FAILED: gls-$*"; exit 1; }; \
+	if grep -Evq '$(GLS_KNOWN_BUILD_LINE)' $$blog; then \
+	  grep -Ev '$(GLS_KNOWN_BUILD_LINE)' $$blog | head -n 20; \
+	  echo "BUILD LOG NOT CLEAN: gls-$*"; exit 1; fi; \
 	vvp -n $(BUILD)/gls-$*/tb_gls_$*.vvp > $$log 2>&1 && grep -Eq '^TEST PASSED checks=[1-9]' $$log || \
 	  { tail -n 30 $$log; echo "FAILED: gls-$*"; exit 1; }; \
+	grep -Eq '^directed: ' $$log || { tail -n 30 $$log; echo "NO SCENARIO SUMMARY: gls-$*"; exit 1; }; \
 	grep -v '\$$finish called' $$log | sed "s/^/gls-$*: /"; \
 	echo "gls-$*: $$(( $$(date +%s) - start )) s"
 
