@@ -76,8 +76,10 @@ The test command, which CI (`.ci/run`) runs on a clean clone with an empty HOME:
 - `make pnr`: place and route of the MCU and the sign-off check `flow/pnr_check.tcl` (outside
   CI); `make gls`: the routed netlist in Icarus (outside CI, after `make pnr`).
 - `make gls-<block>`: a companion block's netlist in Icarus with the ASAP7 cell models (outside
-  CI): every input and flop at X, reset, every control output known after it, then one directed
-  scenario checked against the block's specification (`tb/gls_<block>/`). The netlist is
+  CI): every input and flop at X, reset values at once, every control output known after reset,
+  then one directed scenario checked against the block's specification (`tb/gls_<block>/`); a
+  build-log line other than the cell models' "sorry: ifnone" lines, or a run without the
+  scenario's `directed:` line and a pass line, fails the target. The netlist is
   `GLS_NETLIST_<block>`, by default the routed one of `make pnr-<block>`
   (`$(BUILD)/pnr-<block>/results/asap7/bedrock_<block>/<block>/6_final.v`); without it the
   target stops with "not found: run make pnr-<block> first". Any other netlist of the block's
@@ -188,19 +190,37 @@ stable at all 30,516 of its clock edges.
 
 Run on the synthesized netlists of `make synth-<block>` of this RTL (`1_2_yosys.v`, the cell
 counts of the synthesis table below), zero delay, with `GLS_NETLIST_<block>` pointing at
-them; each run took 5 s or less. The routed netlists were not simulated. Every bench holds
-reset for 8 clocks, every input unknown for the first 4, then compares every output with the
-specification's value at every clock edge from the last clock of reset to the end, except
-where the specification gives no value: `prdata_o` in an accepted write's access phase is
-only required known, the scanner's `evt_data_o` is compared only while a beat is valid, and
-the scanner's `irq_o` may follow its IRQ_STATUS bit one edge late.
+them; each run took 6 s or less. The routed netlists were not simulated. Every bench:
 
-| block | control outputs known after reset | every output with a reset value | directed scenario | checks |
+- fails unless every control output is unknown before reset is first asserted (the start from
+  X is real);
+- raises `reset_i` between clock edges and, an eighth of a period later with no edge between
+  and every other input still unknown, requires every output with a specified reset value to
+  have it (reset acts at once); reset is held 8 clocks, every other input unknown for at
+  least the first 4;
+- leaves unknown what the specification does not sample: between APB transfers every APB
+  input but `psel_i` and `penable_i`, `pwdata_i` in reads, `pprot_i` throughout; the
+  expander's bus outside the command's and the write data's capture windows (from one period
+  before PROG's fall or rise until 2 T after it); the ppi's port A outside the strobe's data
+  window and the sample edge of its mode 0 read;
+- returns the block's own pad outputs to its inputs a quarter period after each edge (the
+  scanner's rows through the contact matrix, the ppi's ports, the expander's bus and ports),
+  so that no input changes at a clock edge;
+- compares every output with the specification's value at every clock edge from the last
+  clock of reset to the end, and fails on an expected value with unknown bits, except where
+  the specification gives no value: `prdata_o` in an accepted write's access phase is only
+  required known, and the scanner's `evt_data_o` is compared only while a beat is valid.
+
+The scanner's `irq_o` must change at the edge at which its IRQ_STATUS bit sets or clears. The
+scanner's specification does not name that edge (the supervisor's states it for its `irq_o`),
+so that requirement is the bench's until the specification says so.
+
+| block | control outputs unknown before reset, known after | every output with a reset value, at once and after reset | directed scenario | checks |
 | --- | --- | --- | --- | --- |
-| exp8243 | 6 of 6: bus_oe_o, p4_oe_o .. p7_oe_o, short_prog_o | 11 of 11 | MOVD P6,A; MOVD, ORLD and ANLD P4,A; MOVD A,P6 from the pins; a short PROG pulse recorded and cleared; each change at its edge of the protocol | 5,027 |
-| ppi | 7 of 7: pready_o, pslverr_o, irq_o, pa_oe_o, pb_oe_o, pc_oe_o, pc_o | 10 of 10 | mode 0 reads, a refused PORT_A write, mode set B1H, PORT_B write, bit set/reset, a mode 1 strobe into port A (IBFA, INTRA, irq_o at their take edges), status and byte read back | 1,600 |
-| supervisor | 4 of 4: pready_o, pslverr_o, reset_req_o, irq_o | 5 of 5 | reset values read, a refused PULSE_LEN, commit, ALE at 30 clocks (armed, period 30 read back), ALE stopped: reset request from C + S + STALL + 1 for PULSE_LEN clocks, cause, count and interrupt, cause cleared | 2,285 |
-| scanner (8 x 8) | 6 of 6: pready_o, pslverr_o, evt_valid_o, irq_o, scan_oe_o, scan_o | 7 of 7 | a refused SETTLE, configuration, commit; the row drive of 4 scans; one contact closed and opened: each event at the edge of the latency formula with its stamp, STATE and IRQ_STATUS read back | 3,268 |
+| exp8243 | 6 of 6: bus_oe_o, p4_oe_o .. p7_oe_o, short_prog_o | 11 of 11 | MOVD P6,A; MOVD, ORLD and ANLD P4,A; MOVD A,P6 from the pins; a short PROG pulse recorded and cleared; each change at its edge of the protocol | 5,044 |
+| ppi | 7 of 7: pready_o, pslverr_o, irq_o, pa_oe_o, pb_oe_o, pc_oe_o, pc_o | 10 of 10 | mode 0 reads of ports A, B and C, a refused PORT_A write, mode set B1H, PORT_B write, bit set/reset, a mode 1 strobe into port A (IBFA, INTRA, irq_o at their take edges), status and byte read back; mode set 95H, INTE B set (INTRB at once), a mode 1 output on port B: OBFB_N and INTRB low at the write's access edge, OBFB_N high at the take edge of ACKB's fall, INTRB and irq_o at that of its rise | 2,147 |
+| supervisor | 4 of 4: pready_o, pslverr_o, reset_req_o, irq_o | 5 of 5 | reset values read, a refused PULSE_LEN, commit, ALE at 30 clocks (armed, period 30 read back), ALE stopped: reset request from C + S + STALL + 1 for PULSE_LEN clocks, cause, count and interrupt, cause cleared | 2,294 |
+| scanner (8 x 8) | 6 of 6: pready_o, pslverr_o, evt_valid_o, irq_o, scan_oe_o, scan_o | 7 of 7 | a refused SETTLE, configuration, commit; the row drive of 4 scans; one contact closed and opened: each event at the edge of the latency formula with its stamp, irq_o at the edge of IRQ_STATUS.EVENT, STATE and IRQ_STATUS read back | 3,281 |
 
 `evt_data_o` of the scanner, which has no specified reset value, is still unknown after reset.
 
