@@ -40,9 +40,9 @@ Open problems and unmet targets are in [KNOWN_ISSUES.md](KNOWN_ISSUES.md).
 Tools, used where they are installed: Verilator 5.052, slang, Verible, Yosys with read_slang,
 SymbiYosys with abc pdr and yices, eqy, Icarus Verilog 13 for `make gls` and
 `make gls-<block>`, and the OpenROAD flow with its ASAP7 platform (`FLOW_HOME`) for
-`make synth`, `make synth-<block>` and `make pnr`. `.ci/run` installs the Debian packages it needs (make, mawk, and ccache, the
-object cache of Verilator's C++ compiles, kept in `build/ccache`) and stops if a tool is
-missing.
+`make synth`, `make synth-<block>` and `make pnr`. `.ci/run` installs the Debian packages it
+needs (make, mawk, and ccache, the object cache of Verilator's C++ compiles, kept in
+`build/ccache`) and stops if a tool is missing.
 
 The test command, which CI (`.ci/run`) runs on a clean clone with an empty HOME:
 
