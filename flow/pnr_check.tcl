@@ -1,8 +1,8 @@
-# Sign-off check of a routed block for `make pnr`: every signal net routed, no router DRC
-# violation, and no negative worst setup (slow corner) or hold (fast corner) slack per clock and
-# at the ports, resets included, on the final database with its extracted parasitics and the
-# constraints' margins. Exits 1 on any miss, and on a missing report, a missing margin or
-# minimum port delay, or a clock or port side with no timed path.
+# Sign-off check of a routed block for `make pnr` and `make pnr-<block>`: every signal net routed,
+# no router DRC violation, and no negative worst setup (slow corner) or hold (fast corner) slack
+# per clock and at the ports, resets included, on the final database with its extracted
+# parasitics and the constraints' margins. Exits 1 on any miss, a missing report or margin, a
+# clock with no timed path, or a port with none that is not cut, unloaded or tied to a constant.
 set results $::env(RESULTS_DIR)
 set reports $::env(REPORTS_DIR)
 set failed 0
@@ -87,18 +87,52 @@ set clock_ports {}
 foreach clock [all_clocks] {
   foreach source [get_property $clock sources] { lappend clock_ports [get_full_name $source] }
 }
+# A port without a timed path passes only where the layout shows that it has no path to time:
+# an input that drives no cell pin (a pin the specification ignores) or an output whose one
+# driver is a tie cell (a constant bit); each such port is named
+proc pathless {name} {
+  set bterm [[ord::get_db_block] findBTerm $name]
+  if {$bterm eq "NULL"} { return "" }
+  set net [$bterm getNet]
+  if {$net eq "NULL"} { return "unconnected" }
+  set drivers {}
+  foreach iterm [$net getITerms] {
+    if {[$iterm isOutputSignal]} { lappend drivers [[[$iterm getInst] getMaster] getName] }
+  }
+  if {[$bterm getIoType] eq "INPUT"} {
+    if {[llength [$net getITerms]] == 0} { return "drives no cell" }
+  } elseif {[llength $drivers] == 1 && [string match TIE* [lindex $drivers 0]]} {
+    return "tied to a constant"
+  }
+  return ""
+}
 foreach {side what ports} [list from inputs [all_inputs] to outputs [all_outputs]] {
   foreach {corner delay check} {WC max setup BC min hold} {
     set worst "none"
     set timed 0
+    set missing 0
+    set untimed 0
+    set no_path 0
     foreach port $ports {
       set name [get_full_name $port]
       if {$name in $clock_ports} { continue }
-      if {$side eq "from" && $name in $::env(PNR_UNTIMED_INPUTS)} { continue }
+      if {$side eq "from" && $name in $::env(PNR_UNTIMED_INPUTS)} { incr untimed; continue }
       set slack [port_slack $corner $delay $side $port]
-      if {$slack eq "none"} { miss "$name has no timed $check path"; continue }
+      if {$slack eq "none"} {
+        set reason [pathless $name]
+        if {$reason eq ""} { miss "$name has no timed $check path"; incr missing; continue }
+        if {$check eq "setup"} { puts [format "%-9s %s: %s, no path to time" $what $name $reason] }
+        incr no_path
+        continue
+      }
       incr timed
       if {$worst eq "none" || $slack < $worst} { set worst $slack }
+    }
+    # A block whose every input but its clocks is asynchronous and cut has no timed input
+    if {$worst eq "none" && $side eq "from" && $missing == 0 && $untimed > 0} {
+      puts [format "%-9s %-5s %s none timed: %d asynchronous inputs cut, %d with no path" $what \
+                $check $corner $untimed $no_path]
+      continue
     }
     if {$worst eq "none"} { miss "no timed $check path $side the $what"; continue }
     puts [format "%-9s %-5s %s worst slack %.1f ps over %d ports" $what $check $corner $worst \
