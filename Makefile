@@ -39,7 +39,7 @@ CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 CCACHE_DEPEND ?= 1
 export OBJCACHE CCACHE_DIR CCACHE_DEPEND
 
-.PHONY: all lint test elab elab-params formal coverage mutants random-long synth pnr gls clean $(addprefix synth-,$(COMPANIONS)) $(addprefix gls-,$(COMPANIONS)) $(addprefix formal-,$(FORMAL_JOBS)) $(addprefix test-,$(TESTS))
+.PHONY: all lint test elab elab-params formal coverage mutants random-long synth pnr gls clean $(addprefix synth-,$(COMPANIONS)) $(addprefix pnr-,$(COMPANIONS)) $(addprefix gls-,$(COMPANIONS)) $(addprefix formal-,$(FORMAL_JOBS)) $(addprefix test-,$(TESTS))
 all: lint test elab
 
 lint:
@@ -261,6 +261,25 @@ pnr:
 	  PNR_CLOCKS="sys_clk xtal_clk conv_clk" PNR_UNTIMED_INPUTS="reset_i t0_i t1_i adc_comp_i" \
 	  openroad -no_init -exit flow/pnr_check.tcl \
 	  2>&1 | grep -Ev '^\[WARNING|^ +[A-Z0-9]+_ASAP7' | tee $(PNR_DIR)/pnr_check.rpt
+
+# The same for a companion block with its own flow/<block>/ settings (pnr-<block>, outside CI),
+# in $(BUILD)/pnr-<block>: each block has one clock, clk, and the asynchronous inputs that its
+# constraints cut (listed bit by bit, as the sign-off script names ports) are left untimed
+PORT_BITS = $(foreach p,$(1),$(foreach i,$(2),$(p)[$(i)]))
+PNR_UNTIMED_exp8243 = reset_i prog_i cs_ni short_prog_clear_i \
+  $(call PORT_BITS,bus_i p4_i p5_i p6_i p7_i,0 1 2 3)
+PNR_UNTIMED_ppi = reset_i $(call PORT_BITS,pa_i pb_i pc_i,0 1 2 3 4 5 6 7)
+PNR_UNTIMED_supervisor = reset_i ale_i kick_i
+PNR_UNTIMED_scanner = reset_i $(call PORT_BITS,sense_i,0 1 2 3 4 5 6 7)
+$(addprefix pnr-,$(COMPANIONS)): pnr-%:
+	@mkdir -p $(BUILD)/pnr-$*
+	TMPDIR=/tmp TERM=$${TERM:-xterm} $(MAKE) -C $(BUILD)/pnr-$* -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath flow/$*/config.mk) FLOW_VARIANT=$* NUM_CORES=$$(nproc)
+	RESULTS_DIR=$(BUILD)/pnr-$*/results/asap7/bedrock_$*/$* \
+	  REPORTS_DIR=$(BUILD)/pnr-$*/reports/asap7/bedrock_$*/$* MACRO_LIBS= \
+	  PNR_CLOCKS="clk" PNR_UNTIMED_INPUTS="$(PNR_UNTIMED_$*)" \
+	  openroad -no_init -exit flow/pnr_check.tcl \
+	  2>&1 | grep -Ev '^\[WARNING|^ +[A-Z0-9]+_ASAP7' | tee $(BUILD)/pnr-$*/pnr_check.rpt
 
 # Gate-level simulation of the routed netlist in Icarus Verilog (zero delay) with the ASAP7
 # cell models and the program memory macro model: the start from X, then tests/cases/gls_mix
