@@ -71,12 +71,19 @@ One line each: what, and why. Tests that fail stay in the suite and are listed h
   certainty, and simulation has no metastability model. RESET pulses narrower than the
   specification's 400 ps minimum are outside it; the zero-delay tests still use pulses down
   to 100 ps, which every flop sees whole.
-- Companion blocks (`make synth-<block>`, floorplan stage): with the minimum port delays and
-  the 20 ps hold margin, worst hold at the fast corner is negative before the flow's hold
-  repair and with ideal clocks (exp8243 -15.4, ppi -16.5, supervisor -16.5, scanner -16.5 ps:
-  APB inputs through one or two gates into a register, and outputs straight from a flop
-  against the 35 ps receiver hold). The companions are not placed and routed, so their hold
-  closure by the flow's repair is not shown.
+- Companion blocks: each passes `make pnr-<block>` (every net routed, no router DRC violation,
+  no negative slack), but with the flow's hold repair at its default margin of 0, which works
+  on estimated parasitics, the extracted hold slacks are thin: supervisor +0.8 ps (`psel_i`
+  into the `pready_o` flop), ppi +5.4, scanner +6.4, exp8243 +7.8 ps, each above the 20 ps
+  hold margin. Before that repair, at the floorplan stage with ideal clocks (`make
+  synth-<block>`), they were negative (exp8243 -15.4, ppi -16.5, supervisor -16.5, scanner
+  -16.5 ps). The sign-off check lets a port without a timed path pass only as an input that
+  drives no cell or an output driven by a tie cell, and names each one (`pprot_i`, the ppi's
+  `prdata_o[31:8]`, the scanner's `evt_data_o[23:22]`). The routed netlists were not simulated
+  at gate level.
+- `make pnr` and `make pnr-<block>` pass `NUM_CORES=$(nproc)` to the flow on its command line,
+  so a `NUM_CORES=` given to make does not reach it; `nproc` follows `OMP_NUM_THREADS`, which
+  is how the companion layouts were run on 2 cores each.
 - The loader's first access in the very clock the port passes to it (possible only after an
   uncorrectable fetch's automatic hold with a prog request already waiting) is not reached by
   any test; the assertion loader_port_owned in bedrock_mcu would catch a wrong owner there.

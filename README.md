@@ -40,9 +40,9 @@ Open problems and unmet targets are in [KNOWN_ISSUES.md](KNOWN_ISSUES.md).
 Tools, used where they are installed: Verilator 5.052, slang, Verible, Yosys with read_slang,
 SymbiYosys with abc pdr and yices, eqy, Icarus Verilog 13 for `make gls` and
 `make gls-<block>`, and the OpenROAD flow with its ASAP7 platform (`FLOW_HOME`) for
-`make synth`, `make synth-<block>` and `make pnr`. `.ci/run` installs the Debian packages it
-needs (make, mawk, and ccache, the object cache of Verilator's C++ compiles, kept in
-`build/ccache`) and stops if a tool is missing.
+`make synth`, `make synth-<block>`, `make pnr` and `make pnr-<block>`. `.ci/run` installs the
+Debian packages it needs (make, mawk, and ccache, the object cache of Verilator's C++
+compiles, kept in `build/ccache`) and stops if a tool is missing.
 
 The test command, which CI (`.ci/run`) runs on a clean clone with an empty HOME:
 
@@ -75,6 +75,8 @@ The test command, which CI (`.ci/run`) runs on a clean clone with an empty HOME:
 - `make synth`, `make synth-<block>`: synthesis and floorplan with per-clock timing (outside CI).
 - `make pnr`: place and route of the MCU and the sign-off check `flow/pnr_check.tcl` (outside
   CI); `make gls`: the routed netlist in Icarus (outside CI, after `make pnr`).
+- `make pnr-<block>`: place and route of one companion block and the same sign-off check
+  (outside CI), in `build/pnr-<block>`.
 - `make gls-<block>`: a companion block's netlist in Icarus with the ASAP7 cell models (outside
   CI): every input and flop at X, reset values at once, every control output known after reset,
   then one directed scenario checked against the block's specification (`tb/gls_<block>/`); a
@@ -238,10 +240,54 @@ repairs hold after clock-tree synthesis, which these runs do not reach). Clock 3
 | ppi | 1,198 | 124 um^2 | +2199.1 ps | -16.5 ps (irq_o: flop straight to the pin; APB inputs -15.1 ps) |
 
 The negative hold figures are port paths of one flop or one or two gates, before any hold
-buffering and without the clock tree's insertion delay; the known-issues list carries them.
+buffering and without the clock tree's insertion delay; the layouts below repair them.
+
+### Place and route of the companion blocks (`make pnr-<block>`, outside CI)
+
+The stock OpenROAD flow with `flow/<block>/config.mk` and `flow/<block>/constraints.sdc`
+through detailed routing and fill, then `flow/pnr_check.tcl` on the final database with its
+extracted parasitics, with the block's one clock `clk` (300 MHz, 3.333 ns) and its
+asynchronous inputs, which the constraints cut, as the untimed inputs. The margins and port
+delays are those of the MCU: a setup clock uncertainty of 100 ps and a hold clock uncertainty
+of 20 ps, both found in each block's final constraints by the check; a maximum delay of a
+fifth of the period and a minimum delay (0 ps on inputs, minus a 35 ps receiver hold on
+outputs) on every port. The hold repair runs with the flow's default margin of 0. The flow
+settings are the synthesis runs' own, unchanged: every block passed on its first layout. Run
+on this release's RTL with the flow's `NUM_CORES` at 2 per block (`nproc` limited to 2 through
+`OMP_NUM_THREADS`), two blocks side by side (expander with parallel interface, then supervisor
+with scanner), beside other work on the machine.
+
+A port without a timed path passes the check only where the layout shows that it has none to
+time, and the check names each one: `pprot_i[2:0]`, which the specifications ignore, drives no
+cell in the parallel interface, the supervisor and the scanner; `prdata_o[31:8]` of the
+parallel interface (its registers are 8 bits wide, the rest reads 0) and `evt_data_o[23:22]`
+of the 8 x 8 scanner (the line index of 64 lines needs 6 of its 8 bits) are tie cells. Every
+input of the expander but `clk_i` is asynchronous and cut, so it has no timed input.
+
+| figure | exp8243 (`make pnr-exp8243`) | ppi (`make pnr-ppi`) | supervisor (`make pnr-supervisor`) | scanner, 8 x 8 (`make pnr-scanner`) |
+| --- | --- | --- | --- | --- |
+| check result | PNR CHECK PASSED | PNR CHECK PASSED | PNR CHECK PASSED | PNR CHECK PASSED |
+| signal nets without a routed wire | 0 | 0 | 0 | 0 |
+| router DRC violations | 0 | 0 | 0 | 0 |
+| worst setup slack, slow corner, clk | +2296.9 ps | +2076.8 ps | +1723.4 ps | +1803.2 ps |
+| worst hold slack, fast corner, clk | +7.8 ps (a synchronizer's second flop) | +5.4 ps (`paddr_i[11]` into a strobe unit's state flop) | +0.8 ps (`psel_i` into the `pready_o` flop) | +6.4 ps (a synchronizer's second flop) |
+| inputs, each on its own: worst setup (slow) / hold (fast) | none timed (24 asynchronous inputs cut) | +2076.8 / +5.4 ps over 51 inputs | +1723.4 / +0.8 ps over 51 inputs | +1803.2 / +19.7 ps over 52 inputs |
+| outputs, each on its own: worst setup (slow) / hold (fast) | +2296.9 / +48.1 ps over 38 outputs | +2270.1 / +47.0 ps over 59 outputs | +2274.0 / +66.0 ps over 36 outputs | +2248.0 / +68.5 ps over 76 outputs |
+| reset recovery (slow) / removal (fast) | +2805.3 / +20.4 ps | +2878.7 / +27.6 ps | +2593.5 / +22.1 ps | +2643.3 / +27.6 ps |
+| cells (fill and tap included) | 2,185 | 4,477 | 7,913 | 18,774 |
+| design area (utilization) | 66 um^2 (17%) | 142 um^2 (18%) | 426 um^2 (42%) | 1,099 um^2 (48%) |
+| die / core | 30 x 30 / 20 x 20 um | 36 x 36 / 28 x 28 um | 36 x 36 / 32 x 32 um | 52 x 52 / 48 x 48 um |
+| wall time of the flow's stages | 5.7 minutes | 7.7 minutes | 18.7 minutes | 41.3 minutes (detailed routing 30.2) |
+
+The whole `make pnr-supervisor` took 20.1 minutes and `make pnr-scanner` 42.7; the check alone,
+run again on the finished layouts of the expander and the parallel interface, 22 s each. No
+block has a second clock, so none has a bounded crossing path. The thinnest hold slack,
+the supervisor's +0.8 ps, is on top of the 20 ps hold margin.
 
 ### What was not run
 
-Place and route of the companion blocks (so their hold repair is not shown); the scanner at
-16 x 16 in synthesis; metastability (no synchronizer flop resolves late in simulation);
+Gate-level simulation of the companion blocks' routed netlists; the scanner at 16 x 16 in
+synthesis or layout; `make pnr` of the MCU with the check's present handling of ports without
+a timed path (the MCU figures above come from the check before it, which no MCU port failed,
+so none of them would change); metastability (no synchronizer flop resolves late in simulation);
 `make random-long` in CI.
