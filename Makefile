@@ -251,11 +251,13 @@ $(addprefix synth-,$(COMPANIONS)): synth-%:
 # outside CI), then flow/pnr_check.tcl: every net routed, no router DRC violation, no negative
 # setup (slow corner) or hold (fast corner) slack per clock; any miss or missing report fails
 PNR_DIR = $(BUILD)/pnr
+# The flow's threads: every core unless NUM_CORES is given
+NUM_CORES ?= $(shell nproc)
 PNR_RESULTS = $(PNR_DIR)/results/asap7/bedrock_mcu/bedrock
 pnr:
 	@mkdir -p $(PNR_DIR)
 	TMPDIR=/tmp TERM=$${TERM:-xterm} $(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(abspath flow/config.mk) FLOW_VARIANT=bedrock NUM_CORES=$$(nproc)
+	  DESIGN_CONFIG=$(abspath flow/config.mk) FLOW_VARIANT=bedrock NUM_CORES=$(NUM_CORES)
 	RESULTS_DIR=$(PNR_RESULTS) REPORTS_DIR=$(PNR_DIR)/reports/asap7/bedrock_mcu/bedrock \
 	  MACRO_LIBS=$(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib \
 	  PNR_CLOCKS="sys_clk xtal_clk conv_clk" PNR_UNTIMED_INPUTS="reset_i t0_i t1_i adc_comp_i" \
@@ -274,7 +276,7 @@ PNR_UNTIMED_scanner = reset_i $(call PORT_BITS,sense_i,0 1 2 3 4 5 6 7)
 $(addprefix pnr-,$(COMPANIONS)): pnr-%:
 	@mkdir -p $(BUILD)/pnr-$*
 	TMPDIR=/tmp TERM=$${TERM:-xterm} $(MAKE) -C $(BUILD)/pnr-$* -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(abspath flow/$*/config.mk) FLOW_VARIANT=$* NUM_CORES=$$(nproc)
+	  DESIGN_CONFIG=$(abspath flow/$*/config.mk) FLOW_VARIANT=$* NUM_CORES=$(NUM_CORES)
 	RESULTS_DIR=$(BUILD)/pnr-$*/results/asap7/bedrock_$*/$* \
 	  REPORTS_DIR=$(BUILD)/pnr-$*/reports/asap7/bedrock_$*/$* MACRO_LIBS= \
 	  PNR_CLOCKS="clk" PNR_UNTIMED_INPUTS="$(PNR_UNTIMED_$*)" \

@@ -79,11 +79,7 @@ One line each: what, and why. Tests that fail stay in the suite and are listed h
   synth-<block>`), they were negative (exp8243 -15.4, ppi -16.5, supervisor -16.5, scanner
   -16.5 ps). The sign-off check lets a port without a timed path pass only as an input that
   drives no cell or an output driven by a tie cell, and names each one (`pprot_i`, the ppi's
-  `prdata_o[31:8]`, the scanner's `evt_data_o[23:22]`). The routed netlists were not simulated
-  at gate level.
-- `make pnr` and `make pnr-<block>` pass `NUM_CORES=$(nproc)` to the flow on its command line,
-  so a `NUM_CORES=` given to make does not reach it; `nproc` follows `OMP_NUM_THREADS`, which
-  is how the companion layouts were run on 2 cores each.
+  `prdata_o[31:8]`, the scanner's `evt_data_o[23:22]`).
 - The loader's first access in the very clock the port passes to it (possible only after an
   uncorrectable fetch's automatic hold with a prog request already waiting) is not reached by
   any test; the assertion loader_port_owned in bedrock_mcu would catch a wrong owner there.

@@ -190,9 +190,10 @@ stable at all 30,516 of its clock edges.
 
 ### Gate-level simulation of the companion blocks (`make gls-<block>`, outside CI)
 
-Run on the synthesized netlists of `make synth-<block>` of this RTL (`1_2_yosys.v`, the cell
-counts of the synthesis table below), zero delay, with `GLS_NETLIST_<block>` pointing at
-them; each run took 6 s or less. The routed netlists were not simulated. Every bench:
+Run on the routed netlists of `make pnr-<block>` of this RTL (the layouts below) and on the
+synthesized netlists of `make synth-<block>` (`1_2_yosys.v`, the cell counts of the synthesis
+table below, with `GLS_NETLIST_<block>` pointing at them), zero delay; the check counts below
+are the same on both, and each run took 6 s or less. Every bench:
 
 - fails unless every control output is unknown before reset is first asserted (the start from
   X is real);
@@ -213,9 +214,8 @@ them; each run took 6 s or less. The routed netlists were not simulated. Every b
   the specification gives no value: `prdata_o` in an accepted write's access phase is only
   required known, and the scanner's `evt_data_o` is compared only while a beat is valid.
 
-The scanner's `irq_o` must change at the edge at which its IRQ_STATUS bit sets or clears. The
-scanner's specification does not name that edge (the supervisor's states it for its `irq_o`),
-so that requirement is the bench's until the specification says so.
+The scanner's `irq_o` must change at the edge at which its IRQ_STATUS bit sets or clears, as
+its specification gives it (section 7, "Registers").
 
 | block | control outputs unknown before reset, known after | every output with a reset value, at once and after reset | directed scenario | checks |
 | --- | --- | --- | --- | --- |
@@ -286,7 +286,7 @@ the supervisor's +0.8 ps, is on top of the 20 ps hold margin.
 
 ### What was not run
 
-Gate-level simulation of the companion blocks' routed netlists; the scanner at 16 x 16 in
+The scanner at 16 x 16 in
 synthesis or layout; `make pnr` of the MCU with the check's present handling of ports without
 a timed path (the MCU figures above come from the check before it, which no MCU port failed,
 so none of them would change); metastability (no synchronizer flop resolves late in simulation);
