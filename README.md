@@ -287,7 +287,7 @@ the supervisor's +0.8 ps, is on top of the 20 ps hold margin.
 ### What was not run
 
 The scanner at 16 x 16 in
-synthesis or layout; `make pnr` of the MCU with the check's present handling of ports without
-a timed path (the MCU figures above come from the check before it, which no MCU port failed,
-so none of them would change); metastability (no synchronizer flop resolves late in simulation);
+synthesis or layout; the whole `make pnr` of the MCU with the check's present handling of
+ports without a timed path (its sign-off script alone, `flow/pnr_check.tcl`, was run again on
+the MCU layout above and printed the same figures and PNR CHECK PASSED); metastability (no synchronizer flop resolves late in simulation);
 `make random-long` in CI.
