@@ -35,10 +35,24 @@ module bedrock_tb_fifo_occupancy #(
   longint unsigned rd_edges_at_read = 0;
   int unsigned wr_settled = 0;
   int unsigned rd_settled = 0;
+  // Falling edges the comparisons below ran at, from the first rising edge on
+  longint unsigned wr_falls = 0;
+  longint unsigned rd_falls = 0;
 
   function automatic void check(bit ok, string what);
     checks++;
     if (!ok) $fatal(1, "CHECK FAILED at %0t ps: %s FIFO: %s", $realtime, NAME, what);
+  endfunction
+
+  // Each rising edge after the first follows exactly one falling edge: a falling edge dropped
+  // by the simulator fails here instead of skipping that edge's comparison in silence. The
+  // simulator, Verilator 5, has been seen to drop one for a process like the two below when a
+  // timed process resumes from a delay at the edge and then waits on the same clock.
+  function automatic void check_falls(string side, longint unsigned falls, longint unsigned rises);
+    if (rises > 0 && falls != rises) begin
+      $fatal(1, "CHECK FAILED at %0t ps: %s FIFO: %0d %s clock falling edges seen for %0d rising",
+             $realtime, NAME, falls, side, rises);
+    end
   endfunction
 
   function automatic void clear_max();
@@ -62,6 +76,7 @@ module bedrock_tb_fifo_occupancy #(
   end
 
   always @(posedge wr_clk_i) begin
+    check_falls("write", wr_falls, wr_edges);
     wr_edges++;
     // Each side runs from its own reset release; the other may still be in reset
     if (!wr_rst_ni || !rd_rst_ni) wr_settled = 0;
@@ -75,6 +90,7 @@ module bedrock_tb_fifo_occupancy #(
   end
 
   always @(posedge rd_clk_i) begin
+    check_falls("read", rd_falls, rd_edges);
     rd_edges++;
     if (!wr_rst_ni || !rd_rst_ni) rd_settled = 0;
     else if (rd_settled < SETTLE_EDGES) rd_settled++;
@@ -89,6 +105,7 @@ module bedrock_tb_fifo_occupancy #(
 
   // Between edges: ready and valid as they stand for the next edge
   always @(negedge wr_clk_i) begin
+    if (wr_edges > 0) wr_falls++;
     if (wr_rst_ni || rd_rst_ni) update();
     if (wr_rst_ni && rd_rst_ni) begin
       if (wr_settled >= SETTLE_EDGES && rd_settled >= SETTLE_EDGES &&
@@ -100,6 +117,7 @@ module bedrock_tb_fifo_occupancy #(
   end
 
   always @(negedge rd_clk_i) begin
+    if (rd_edges > 0) rd_falls++;
     if (wr_rst_ni || rd_rst_ni) update();
     if (wr_rst_ni && rd_rst_ni) begin
       if (wr_settled >= SETTLE_EDGES && rd_settled >= SETTLE_EDGES &&
