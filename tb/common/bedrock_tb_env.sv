@@ -239,6 +239,13 @@ module bedrock_tb_env #(
   // -----------------------------------------------------------------------------------------
   longint unsigned xtal_edges = 0;
   realtime xtal_edge_time = 0;
+  // Falling edges the machine-cycle tracker and the pad check ran at, from the first rising
+  // edge on. Each rising edge after the first follows exactly one falling edge, so a falling
+  // edge dropped by the simulator fails at the next rising edge instead of skipping that
+  // edge's checks in silence (Verilator 5 has been seen to drop one for such a process when a
+  // timed process resumes from a delay at the edge and then waits on xtal_clk).
+  longint unsigned tracker_falls = 0;
+  longint unsigned pad_check_falls = 0;
   bit phase_locked = 0;
   longint unsigned boundary_ref = 0;  // an edge that ended S29
   longint unsigned run_cycles = 0;  // ALE rises since the last RESET
@@ -271,6 +278,10 @@ module bedrock_tb_env #(
   endfunction
 
   always @(posedge xtal_clk) begin
+    if (xtal_edges > 0 && (tracker_falls != xtal_edges || pad_check_falls != xtal_edges)) begin
+      $fatal(1, "CHECK FAILED at %0t ps: %0d and %0d xtal_clk falling edges seen for %0d rising",
+             $realtime, tracker_falls, pad_check_falls, xtal_edges);
+    end
     xtal_edges++;
     xtal_edge_time = $realtime;
     if (xtal_edges > watchdog_edges) $fatal(1, "watchdog: %0d xtal_clk edges", watchdog_edges);
@@ -288,6 +299,7 @@ module bedrock_tb_env #(
   end
 
   always @(negedge xtal_clk) begin
+    if (xtal_edges > 0) tracker_falls++;
     if (reset || !powered) begin
       ale_q = 1'b0;
     end else begin
@@ -357,6 +369,7 @@ module bedrock_tb_env #(
 
   always @(negedge xtal_clk) begin
     bit ok;
+    if (xtal_edges > 0) pad_check_falls++;
     if (!reset && powered && pad_check) begin
       checks++;
       ok = (p0_oe === ~p0);
