@@ -35,10 +35,17 @@ One line each: what, and why. Tests that fail stay in the suite and are listed h
   tests, which points to a slower machine on these days (not examined further). The 2-core
   time (52.5 minutes on that earlier code) was not measured again; if this run's CPU time
   held on 2 cores, it would take more than the 120 minutes allowed.
-- Verilator 5.052 was seen to let an `always @(negedge clk)` block miss a falling edge when
-  another process resumed from a delay in that time step and then waited on the rising
-  edge. tb/progmem keeps its RESET changes off the falling edge and fails if its mid-clock
-  and end-of-clock comparison counts differ; the other benches were not examined for it.
+- Verilator 5.052 can skip an edge of an `always @(edge sig)` block (either edge, a design
+  flop's too) when a timed process has changed `sig` and, in the same time step, another
+  timed process resumes from a delay and waits on `sig`, unless some timed process in the
+  model waits on that same edge; it can also commit such a process's nonblocking assignment
+  late. Every test was audited for it (a reading of each test's generated code, and the
+  flagged tests run with a drop counter patched into it): drops were seen only in
+  tb/ram_write_stage, where the block that misses the edge is run by the same time step's
+  delay anyway, so no check or release moved, and at time 0 in the top-depth tests. tb/progmem
+  keeps its RESET changes off the falling edge and counts its mid-clock comparisons; the FIFO
+  occupancy models and the top-level harness fail on a dropped falling edge. tb/conv_ctrl and
+  tb/sar_seq are safe only because every delay in them is 1 ps after a rising edge.
 - Tests that read `tests/cases` (and tb/refmodel, which reads `tb/core_programs/runs`) find
   them by walking up from their run folder, so a `BUILD` folder outside the repository fails
   them; the default `build/` works.
