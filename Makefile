@@ -1,4 +1,5 @@
-# bedrock-mcu build: lint, test and elab run in CI; synth runs by hand (see README).
+# bedrock-mcu build: lint, test, elab, formal, coverage and mutants run in CI; the flow targets
+# run by hand (see README).
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
 
@@ -56,7 +57,7 @@ lint:
 	  verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "needs formatting: $$f"; bad=1; }; \
 	done; [ $$bad -eq 0 ] && echo "format: $(words $(FORMAT_FILES)) files verified"
 
-# The tests that take longest (build and runs, as measured under make coverage) start first under
+# The tests that take longest (build and runs, with the coverage points) start first under
 # make -j, so that none of them is left running alone at the end
 LONG_TESTS := exp8243_unit top_programs top_loader ppi_mode1 ppi_mode2
 TEST_ORDER = $(filter $(TESTS),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
@@ -187,7 +188,7 @@ mutants:
 	@MUTANT_TABLE='$(MUTANT_TABLES)' MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_DIR=$(abspath $(BUILD))/mutants \
 	  tests/mutants/run_mutants.sh
 
-# The 2,000 random 256-instruction programs at the top level (outside CI: about 20 minutes);
+# The 2,000 random 256-instruction programs at the top level (outside CI: 14 to 30 minutes);
 # fails below a 98% match in every instruction's cycle count and effects
 RANDOM_LONG := $(BUILD)/random_long/top_random
 random-long:

@@ -35,8 +35,8 @@ test                   what it runs
                        CS, bus and pin changes and resets; two seeds.
 ``formal-exp8243``     SymbiYosys: the same properties proved (abc pdr) for the defaults and
                        for N = 3, W = D = 4, and a cover task.
-mutants                ``tests/mutants/exp8243.tsv``: ten one-line faults, each with the test
-                       that kills it.
+mutants                ``tests/mutants/exp8243.tsv``: ten one-line faults, each with its test;
+                       nine killed, E02 proved equivalent by eqy.
 =====================  ======================================================================
 
 Runs exit through ``TEST PASSED checks=N`` or ``TEST FAILED <reason>``; every test has a

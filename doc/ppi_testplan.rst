@@ -339,7 +339,7 @@ block's own write assertion).
 9. Known issues
 ===============
 
-None open. The block's completer assertion now requires a setup edge taken out of reset
+None beyond those in the known-issues list. The block's completer assertion now requires a setup edge taken out of reset
 before it demands pready in the access phase, and the specification states both late-answer
 cases (reset released between the phases: two access clocks; at the access phase's first
 edge: three), as ``ppi_apb_reset`` checks them.

@@ -2,8 +2,8 @@
 bedrock-mcu test plan
 =======================
 
-Every feature, target, corner case and bad-input row of the customer's requirements and of the
-specification (doc/spec.rst), the tests that exercise it and the cover points that show it was
+Every feature, target, corner case and bad-input row of the requirements and of the
+specification, the tests that exercise it and the cover points that show it was
 exercised. The rows are written from the requirements and the specification; a row with no test
 says so. Companion blocks (expander, parallel interface, supervisor, scanner) have their own
 specifications and are not planned here.
@@ -48,7 +48,8 @@ Status
   *covered*: a test checks the row and cover points show that it ran into it (``make
   coverage`` fails while any of them is not hit); *checked*: a test checks the row and no point
   is kept for it (a check that does not run fails the test, so the check shows the row ran);
-  *no test*: no test exercises the row yet.
+  *no test*: no test exercises the row yet. A row also listed in "Rows without a test" is
+  covered only in part; what is missing is listed there.
 
 2. Tests
 ========

@@ -94,7 +94,7 @@ proc pathless {name} {
   set bterm [[ord::get_db_block] findBTerm $name]
   if {$bterm eq "NULL"} { return "" }
   set net [$bterm getNet]
-  if {$net eq "NULL"} { return "unconnected" }
+  if {$net eq "NULL"} { return "" }
   set drivers {}
   foreach iterm [$net getITerms] {
     if {[$iterm isOutputSignal]} { lappend drivers [[[$iterm getInst] getMaster] getName] }

@@ -1,4 +1,4 @@
-// Core cover points of the test plan (doc/testplan.rst): opcodes before an interrupt entry,
+// Core cover points of the bedrock-mcu test plan: opcodes before an interrupt entry,
 // interrupt decisions, timer and counter, PC and page ends, expander commands, pull-ups and the
 // fetch check, from the ports of the core and its units, the retirement hooks and the program
 // memory model. Instantiated next to u_core and u_progmem, which it reaches by upward names.

@@ -1,4 +1,4 @@
-// Top-level cover points of the test plan (doc/testplan.rst): opcodes run on bedrock_mcu, cfg
+// Top-level cover points of the bedrock-mcu test plan: opcodes run on bedrock_mcu, cfg
 // and prog requests with their responses, port_evt and port_in, the converter, program memory
 // ECC through prog READ and RESET in each state, from the ports of the top level's units. Bound
 // into bedrock_mcu, which it reaches by upward names; the core's points come with it.

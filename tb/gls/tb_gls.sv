@@ -12,7 +12,7 @@ module tb_gls;
   localparam int unsigned EVT_W = PRE_ECC_PORTS ? 22 : 23;
   localparam int unsigned PROG_W = PRE_ECC_PORTS ? 19 : 20;
   localparam int unsigned RSP_W = PRE_ECC_PORTS ? 36 : 47;
-  // cfg_rsp fields (doc/spec.rst section 5): source, status, command and held from the top;
+  // cfg_rsp fields (specification, section 5): source, status, command and held from the top;
   // then mem_error (ECC layout only), cfg, addr and, in the ECC layout, rdata and ecc
   localparam int unsigned RSP_SOURCE = RSP_W - 1;
   localparam int unsigned RSP_STATUS_LSB = RSP_W - 4;
@@ -34,7 +34,7 @@ module tb_gls;
   localparam int unsigned PRE_RESET_XTAL = 8;  // clocks with every flop at X before RESET
   localparam int unsigned RESET_XTAL = 6;
   // After the release: SYNC_STAGES edges in conv and sys, both flags through a synchronizer
-  // into xtal, the xtal reset synchronizer (doc/spec.rst section 2), with a wide margin
+  // into xtal, the xtal reset synchronizer (specification, section 2), with a wide margin
   localparam int unsigned SETTLE_XTAL = 60;
   localparam int unsigned KNOWN_XTAL = 3 * MC_STATES;  // clocks the outputs must stay known
   localparam int unsigned END_CYCLES = 40;  // machine cycles watched after the last beat
@@ -278,7 +278,7 @@ module tb_gls;
 
   task automatic check_beat(input logic [EVT_W-1:0] beat);
     logic [21:0] fields;
-    // overflow, kind, index, data (doc/spec.rst section 5); the older layout's kind is 2 bits
+    // overflow, kind, index, data (specification, section 5); the older layout's kind is 2 bits
     fields = {3'(beat[EVT_W-2:19]), beat[18:0]};
     checks++;
     if (evt_seen >= evt_count)

@@ -39,19 +39,24 @@ One line each: what, and why. Tests that fail stay in the suite and are listed h
   flop's too) when a timed process has changed `sig` and, in the same time step, another
   timed process resumes from a delay and waits on `sig`, unless some timed process in the
   model waits on that same edge; it can also commit such a process's nonblocking assignment
-  late. Every test was audited for it (a reading of each test's generated code, and the
-  flagged tests run with a drop counter patched into it): drops were seen only in
-  tb/ram_write_stage, where the block that misses the edge is run by the same time step's
-  delay anyway, so no check or release moved, and at time 0 in the top-depth tests. tb/progmem
-  keeps its RESET changes off the falling edge and counts its mid-clock comparisons; the FIFO
-  occupancy models and the top-level harness fail on a dropped falling edge. tb/conv_ctrl and
-  tb/sar_seq are safe only because every delay in them is 1 ps after a rising edge.
+  late. Each test's generated code was read for the pattern, and the flagged tests were run
+  once with a drop counter patched into it (nothing in the tree repeats that audit): drops
+  were seen only in tb/ram_write_stage, where the block that misses the edge is run by the
+  same time step's delay anyway, so no check or release moved, and in the top-depth tests at
+  time 0 (sys_clk's random initial 1 set to 0); those tests can also drop a sys_clk falling
+  edge when a RESET pulse ends on one. Guarded in the tree: tb/progmem keeps its RESET changes
+  off the falling edge and counts its mid-clock comparisons; the FIFO occupancy models (the
+  falling edges of both clocks after the first rise) and the top-level harness (xtal_clk's
+  falling edges) fail on a dropped edge. Rising edges, other clocks and late nonblocking
+  commits are not guarded; tb/conv_ctrl and tb/sar_seq are safe only because every delay in
+  them ends 1 ps after a rising edge.
 - Tests that read `tests/cases` (and tb/refmodel, which reads `tb/core_programs/runs`) find
   them by walking up from their run folder, so a `BUILD` folder outside the repository fails
   them; the default `build/` works.
 - Each formal job runs `sby -j 4` in one make job slot, so on 2 cores the formal stage runs
   more solvers than cores (it still ended within the first 5 minutes of its stage).
-- `make random-long` (the 2,000 random programs, about 14 minutes) runs outside CI; CI runs 20
+- `make random-long` (the 2,000 random programs, 14 minutes alone on earlier code, 29 beside a
+  CI run on this RTL) runs outside CI; CI runs 20
   random programs at core level and 20 at the top level.
 - Gate-level simulation from X (`make gls`) spreads unknowns that silicon would not have: a
   firmware that reads never-written data RAM (DA A with an unwritten register operand) gives X;
@@ -63,7 +68,7 @@ One line each: what, and why. Tests that fail stay in the suite and are listed h
 - The 580VV55 operation description at hand covers the control word and mode 0; the mode 1,
   mode 2 and port C status facts of the parallel interface's specification come from the
   8255's published behaviour.
-- Test-plan row without a test (doc/testplan.rst): a top-level build with non-default
+- Test-plan row without a test (MCU test plan, "Rows without a test", SP3): a top-level build with non-default
   SYNC_STAGES or SAR lengths (the FIFO depths are run at both limits; the converter's lengths
   only at unit level).
 - A RUN accepted in the window between an uncorrectable fetch (its MEM_UNCORRECTABLE event at

@@ -48,13 +48,16 @@ The test command, which CI (`.ci/run`) runs on a clean clone with an empty HOME:
 
     make -j$(nproc) formal lint test elab && make coverage && make mutants
 
-- `make lint`: Verilator `--lint-only -Wall` and slang (`-Werror`) on every block's file list
-  (the MCU's simulation and synthesis lists), Verible's format check on every RTL, testbench
-  and formal file. Each waiver is a comment pair on its line with the reason above it.
+- `make lint`: Verilator `--lint-only -Wall` on the MCU's simulation list and each companion's
+  file list; slang (`-Werror`) on those lists and on their SYNTHESIS variants (`rtl/synth.f`
+  for the MCU); Verible's format check on every RTL, testbench and formal file. Each waiver is
+  a comment pair on its line, with its reason above it or above the first waiver of its kind
+  in the file.
 - `make test`: every test under `tb/` (unit tests, formal-property simulations, core-level,
   top-level and companion tests), fixed seeds from each test's `runs` file, assertions on,
   random initial state (`+verilator+rand+reset+2`). A run fails on any error, on a missing
-  pass line or when it made no checks. `make test-<name>` runs one test. Each test is built
+  pass line or when it made no checks, and a test fails when its runs file has no run.
+  `make test-<name>` runs one test. Each test is built
   with Verilator's line, branch and cover-property points, and each passed run leaves its
   coverage data file (`TEST_COVERAGE=0` builds without them).
 - `make elab`: Yosys reads every block (the MCU's synthesis list) and fails on any latch,
@@ -145,8 +148,9 @@ the conv_clk-side start seen through the handshake.
 | planted faults killed or proved equivalent by eqy | no survivor, at most 2 waived per table | MCU 29 killed + 1 equivalent of 30; exp8243 9 + 1 of 10; supervisor 9 + 1 of 10; scanner 9 + 1 of 10; ppi 10 of 10; 0 waived | `make mutants` |
 
 Coverage counts Verilator's line and branch points in rtl/ per block (a point is covered when
-any instance in any run hits it; `ifndef SYNTHESIS check code is left out, and unreachable
-default arms are excluded in the RTL with their reasons).
+any instance in any run hits it; `ifndef SYNTHESIS check code is left out; unreachable arms
+are excluded in the RTL with `coverage_off` comments and their reasons, but for the
+supervisor's state default, which its proof shows unreachable and which counts as missed).
 
 ### Place and route of the MCU (`make pnr`, outside CI)
 
@@ -159,7 +163,7 @@ Sign-off margins, from the constraints and checked in the final constraints by t
 script: a setup clock uncertainty of 100 ps and a hold clock uncertainty of 20 ps on every
 clock; every port has a maximum delay (a fifth of its clock's period) and a minimum delay
 (0 ps on inputs; on outputs minus a 35 ps receiver hold), so the hold checks at the ports are
-real. The crossing bounds are each clock's period less the 100 ps setup margin. The flow's
+real. The crossing bounds are each clock pair's shorter period less the 100 ps setup margin. The flow's
 hold repair aims 30 ps above each requirement (`HOLD_SLACK_MARGIN`). The slacks below
 include these margins.
 
@@ -279,8 +283,9 @@ input of the expander but `clk_i` is asynchronous and cut, so it has no timed in
 | die / core | 30 x 30 / 20 x 20 um | 36 x 36 / 28 x 28 um | 36 x 36 / 32 x 32 um | 52 x 52 / 48 x 48 um |
 | wall time of the flow's stages | 5.7 minutes | 7.7 minutes | 18.7 minutes | 41.3 minutes (detailed routing 30.2) |
 
-The whole `make pnr-supervisor` took 20.1 minutes and `make pnr-scanner` 42.7; the check alone,
-run again on the finished layouts of the expander and the parallel interface, 22 s each. No
+The whole `make pnr-supervisor` took 20.1 minutes and `make pnr-scanner` 42.7. The check
+alone (`make pnr-<block>` on a finished layout) was run again on all four layouts after its
+last change, which fails a port with no net at all, and printed PNR CHECK PASSED for each. No
 block has a second clock, so none has a bounded crossing path. The thinnest hold slack,
 the supervisor's +0.8 ps, is on top of the 20 ps hold margin.
 
