@@ -108,8 +108,8 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 # file (run make test first); then when a block's lines or branches fall below COV_MIN percent,
 # or when a cover point of the RTL or the testbenches (the test plans' points) is never hit.
 # The merged data are reported per source point for rtl/ only, without `ifndef SYNTHESIS check
-# code (unreachable arms are excluded in the RTL with coverage_off comments and their reasons),
-# and per block: the MCU (rtl/sim.f) and each companion (its own file list; a shared file counts
+# code and the arms excluded in the RTL with coverage_off comments and their reasons, and per
+# block: the MCU (rtl/sim.f) and each companion (its own file list; a shared file counts
 # in every block that lists it).
 COV := $(BUILD)/cov
 COV_MIN ?= 90

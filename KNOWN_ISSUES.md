@@ -26,15 +26,16 @@ One line each: what, and why. Tests that fail stay in the suite and are listed h
 - Simulation has no metastability model: every first synchronizer flop takes a pin change at
   the first edge, so the "one edge late" half of each latency bound in the companion
   specifications and the MCU's handshake latencies is never exercised.
-- The 6-core and 2-core CI times in the README were measured with the run pinned to that
-  share of this 8-core machine, the two side by side, not on 6- or 2-core machines.
-- CI on this code took 42.6 minutes on 8 cores (lint, test and elab 10.1; formal and coverage
-  21.9; mutants 10.7; 292 minutes of user CPU time), beside a single-threaded
-  `make random-long` for its first 10 minutes: over the half hour the requirements aim at.
-  The release before last took 13.4 minutes on the same kind of machine with nearly the same
-  tests, which points to a slower machine on these days (not examined further). The 2-core
-  time (52.5 minutes on that earlier code) was not measured again; if this run's CPU time
-  held on 2 cores, it would take more than the 120 minutes allowed.
+- CI time: pinned to 2 of this machine's 8 cores (`taskset`), beside other runs, `.ci/run`
+  took 124.8 minutes (formal, lint, test and elab 76.3; mutants 48.4), over the 120 minutes
+  the requirements allow on 2 cores; pinned to 6 cores, beside that run, 53.0 minutes (33.6;
+  19.5), over the half hour they aim at on 8 cores. Neither was measured alone or on a 2- or
+  6-core machine. Most of the time is the tests with their coverage points: Verilator's
+  cover-property points make a run several times slower (one top_programs run: 0.6 s
+  without, 3.4 s with), and the mutants' baselines, built without them, compile without the
+  tests' objects in the cache. A probe outside the tree showed the cost is per process: 300
+  single-clock covers each in its own process ran 2 million clocks in 31 s, the same 300 as
+  immediate covers in one process in 2 s; the cover macros were not restructured for it.
 - Verilator 5.052 can skip an edge of an `always @(edge sig)` block (either edge, a design
   flop's too) when a timed process has changed `sig` and, in the same time step, another
   timed process resumes from a delay and waits on `sig`, unless some timed process in the
@@ -53,11 +54,11 @@ One line each: what, and why. Tests that fail stay in the suite and are listed h
 - Tests that read `tests/cases` (and tb/refmodel, which reads `tb/core_programs/runs`) find
   them by walking up from their run folder, so a `BUILD` folder outside the repository fails
   them; the default `build/` works.
-- Each formal job runs `sby -j 4` in one make job slot, so on 2 cores the formal stage runs
-  more solvers than cores (it still ended within the first 5 minutes of its stage).
+- Each formal job runs `sby -j 4` in one make job slot, so on 2 cores the formal jobs run
+  more solvers than cores.
 - `make random-long` (the 2,000 random programs, 14 minutes alone on earlier code, 29 beside a
-  CI run on this RTL) runs outside CI; CI runs 20
-  random programs at core level and 20 at the top level.
+  CI run on this RTL) runs outside CI; CI runs 20 random programs at core level and 20 at the
+  top level.
 - Gate-level simulation from X (`make gls`) spreads unknowns that silicon would not have: a
   firmware that reads never-written data RAM (DA A with an unwritten register operand) gives X;
   the gate-level program clears the RAM first.

@@ -91,19 +91,23 @@ The test command, which CI (`.ci/run`) runs on a clean clone with an empty HOME:
   default parameters runs the same way, for example the synthesized one:
   `make gls-ppi GLS_NETLIST_ppi=build/synth-ppi/results/asap7/bedrock_ppi/ppi/1_2_yosys.v`.
 
-Wall time of `.ci/run` on a clean clone with an empty HOME and an empty object cache, measured
-on this 8-core machine with the run pinned to a share of its cores (`taskset`, so that `nproc`
-gives the share), two runs side by side: on 6 cores 17.9 minutes (lint, test and elab 4.5;
-formal and coverage 9.0; mutants 4.5: 70 faults and 19 baselines in 272 s); on 2 cores
-52.5 minutes (lint, test and elab 12.3; formal and coverage 26.5; mutants 13.7). Alone on
-all 8 cores, on that code: 13.4 minutes (3.3; 6.5; 3.7). Those runs were of the previous
-release's code. On the previous release's code, on the same 8-core machine: 43.7 minutes
-alone (lint, test and elab about 12.5; formal and coverage about 21.5; mutants 9.6). On this
-code: 42.6 minutes (lint, test and elab 10.1; formal and coverage 21.9; mutants 10.7; 292
-minutes of user CPU time), beside a single-threaded `make random-long` for its first 10
-minutes, and 59.0 minutes beside the end of a `make pnr`, a `make gls` and that
-`make random-long`; the 2-core time was not measured again. The requirements aim at half an
-hour on 8 cores and allow 120 minutes on 2.
+Wall time of `.ci/run` on a clean clone with an empty HOME and an empty object cache, on this
+8-core machine with each run pinned to a share of its cores (`taskset`, so that `nproc` gives
+the share), two runs side by side:
+
+| run | cores | formal, lint, test and elab | coverage | mutants | whole run | build folder at the end |
+| --- | --- | --- | --- | --- | --- | --- |
+| this release's code | 6 | 33.6 min | 0.3 min | 19.5 min (70 faults and 19 baselines) | 53.0 min | 3.8 GB |
+| an earlier state of this release: its first build change, before the later build checks, tests and documents | 2 | 76.3 min | 0.3 min | 48.4 min | 124.8 min | 3.7 GB |
+
+The 2-core run had the other run beside it for its last 67 minutes and other test and layout
+runs of this release beside it before that; the 6-core run had the 2-core run beside it
+throughout. The 2-core time is over the 120 minutes the requirements allow, and neither run
+meets the half hour they aim at on 8 cores (known issues). With the command before this
+release's build changes, which ran every test twice (once without and once with the coverage
+points), the same code as the release before took 42.6 minutes alone on 8 cores; the 2-core
+time of that command was not measured on it. The build folder of that command grew to about
+25 GB, with two precompiled headers of about 93 MB kept by every Verilator build.
 
 ## Measured figures
 
@@ -291,8 +295,8 @@ the supervisor's +0.8 ps, is on top of the 20 ps hold margin.
 
 ### What was not run
 
-The scanner at 16 x 16 in
-synthesis or layout; the whole `make pnr` of the MCU with the check's present handling of
-ports without a timed path (its sign-off script alone, `flow/pnr_check.tcl`, was run again on
-the MCU layout above and printed the same figures and PNR CHECK PASSED); metastability (no synchronizer flop resolves late in simulation);
-`make random-long` in CI.
+The scanner at 16 x 16 in synthesis or layout; the whole `make pnr` of the MCU with the
+check's present handling of ports without a timed path (its sign-off script alone,
+`flow/pnr_check.tcl`, was run again on the MCU layout above and printed the same figures and
+PNR CHECK PASSED); `.ci/run` alone on all 8 cores, or on a machine of 2 cores; metastability
+(no synchronizer flop resolves late in simulation); `make random-long` in CI.
