@@ -188,7 +188,7 @@ mutants:
 	@MUTANT_TABLE='$(MUTANT_TABLES)' MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_DIR=$(abspath $(BUILD))/mutants \
 	  tests/mutants/run_mutants.sh
 
-# The 2,000 random 256-instruction programs at the top level (outside CI: 14 to 30 minutes);
+# The 2,000 random 256-instruction programs at the top level (outside CI: about 23 minutes);
 # fails below a 98% match in every instruction's cycle count and effects
 RANDOM_LONG := $(BUILD)/random_long/top_random
 random-long:

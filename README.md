@@ -119,7 +119,7 @@ Each figure names the make target that printed it; targets are the requirements'
 | --- | --- | --- | --- |
 | ALE period, every machine cycle of every core-level program | exactly 30 xtal_clk | min 30, max 30 | `make test-core_programs` |
 | instructions whose cycle count matches the model, every directed program | all | all (0 errors) | `make test-core_programs`, `make test-top_programs` |
-| random 256-instruction programs matching the model in every instruction's cycle count and effects, top level, 2,000 programs | at least 98% | 2,000 of 2,000 (100%), 1,296,428 instructions, 9,411 interrupt entries | `make random-long` (re-run on this RTL: 29 minutes beside a `.ci/run`; 14 alone on earlier code) |
+| random 256-instruction programs matching the model in every instruction's cycle count and effects, top level, 2,000 programs | at least 98% | 2,000 of 2,000 (100%), 1,296,428 instructions, 9,411 interrupt entries | `make random-long` (run on this release: 23 minutes with nothing else running; 14 on earlier code) |
 | ALE period over those 2,118,537 machine cycles | exactly 30 xtal_clk | min 30, max 30 | `make random-long` |
 | cfg WRITE in effect after acceptance, every accepted WRITE (4 seeds, about 4,500 WRITEs each): isolated, bursts of CFG_DEPTH + 2 and more, behind HOLD, RUN and READ, during a full-rate load, with cfg_rsp stalled 1,000 sys_clk, sys_clk slower and faster | at most 60 xtal_clk, only at a boundary | min 6, max 37 xtal_clk (isolated max 35, bursts 37, behind HOLD 37, RUN 37, READ 37, during a load 37, cfg_rsp stalled 36) | `make test-top_cfg_latency` |
 | prog load of 2,048 words, cfg_rsp always ready | at least 1 beat per 2 xtal_clk | 0.999 xtal_clk per beat (sys 2 ns), 1.500 (sys 5 ns: one beat per sys_clk) | `make test-top_loader` |
