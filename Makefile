@@ -325,7 +325,7 @@ $(addprefix gls-,$(COMPANIONS)): gls-%:
 	@mkdir -p $(BUILD)/gls-$*; log=$(BUILD)/gls-$*/run.log; blog=$(BUILD)/gls-$*/build.log; \
 	start=$$(date +%s); \
 	echo "gls-$*: netlist $(GLS_BLOCK_NETLIST)"; \
-	iverilog -g2012 -s tb_gls_$* -o $(BUILD)/gls-$*/tb_gls_$*.vvp tb/gls_$*/tb_gls_$*.sv \
+	iverilog -g2012 -Itb -s tb_gls_$* -o $(BUILD)/gls-$*/tb_gls_$*.vvp tb/gls_$*/tb_gls_$*.sv \
 	  $(GLS_BLOCK_NETLIST) $(GLS_CELLS) > $$blog 2>&1 || \
 	  { tail -n 20 $$blog; echo "BUILD FAILED: gls-$*"; exit 1; }; \
 	if grep -Evq '$(GLS_KNOWN_BUILD_LINE)' $$blog; then \

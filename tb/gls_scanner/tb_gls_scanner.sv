@@ -250,54 +250,7 @@ module tb_gls_scanner;
   // APB4 transfers (section 7, APB timing as in the supervisor): pready_o, pslverr_o and
   // prdata_o registered at the setup edge, a write applied at the access edge
   // ---------------------------------------------------------------------------------------
-  task automatic apb_setup(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                           input bit refused, input logic [31:0] rdata);
-    psel_i = 1'b1;
-    penable_i = 1'b0;
-    pwrite_i = write;
-    paddr_i = addr;
-    // A read's write data are unknown (APB4 drives them in writes only), its strobes 0 (APB4)
-    pwdata_i = write ? wdata : 'x;
-    pstrb_i = write ? 4'hF : 4'h0;
-    exp_pready = 1'b1;
-    exp_pslverr = refused;
-    // Read data, or 0 on a refusal; a write's accepted access phase leaves it unspecified
-    prdata_given = !write || refused;
-    exp_prdata = (write || refused) ? '0 : rdata;
-    tick();
-    penable_i = 1'b1;
-    exp_pready = 1'b0;
-    exp_pslverr = 1'b0;
-    exp_prdata = '0;
-    prdata_given = 1'b1;
-  endtask
-
-  // Between transfers only psel_i and penable_i are known: the block must not use the rest
-  // (pprot_i, which the block ignores, stays unknown throughout)
-  task automatic apb_bus_idle();
-    psel_i = 1'b0;
-    penable_i = 1'b0;
-    pwrite_i = 1'bx;
-    paddr_i = 'x;
-    pwdata_i = 'x;
-    pstrb_i = 'x;
-  endtask
-
-  task automatic apb_access();
-    tick();
-    apb_bus_idle();
-    idle(GAP_CLKS);
-  endtask
-
-  task automatic apb_write(input logic [11:0] addr, input logic [31:0] wdata, input bit refused);
-    apb_setup(1'b1, addr, wdata, refused, '0);
-    apb_access();
-  endtask
-
-  task automatic apb_read(input logic [11:0] addr, input logic [31:0] rdata);
-    apb_setup(1'b0, addr, '0, 1'b0, rdata);
-    apb_access();
-  endtask
+  `include "gls_common/gls_apb_tasks.svh"
 
   // SCAN_COUNT as it stands before the setup edge of a read started now: the scans started
   // at edges up to the one before it (section 5)
@@ -320,29 +273,7 @@ module tb_gls_scanner;
     exp_irq = 1'b0;
   endtask
 
-  // Outputs without unknown bits among the first `count` (the control outputs come first)
-  function automatic int unsigned known_outputs(input int unsigned count);
-    int unsigned known = 0;
-    for (int unsigned i = 0; i < count; i++) known += !$isunknown(output_value(i));
-    return known;
-  endfunction
-
-  // Before reset is first asserted every control output must have unknown bits: otherwise the
-  // start from X is not real and the reset checks below prove nothing
-  task automatic check_unknown_before_reset();
-    int unsigned unknown_controls;
-    int unsigned unknown;
-    unknown_controls = CONTROLS - known_outputs(CONTROLS);
-    unknown = OUTPUTS - known_outputs(OUTPUTS);
-    $display("before reset: %0d of %0d control outputs unknown, %0d of %0d outputs",
-             unknown_controls, CONTROLS, unknown, OUTPUTS);
-    for (int unsigned i = 0; i < CONTROLS; i++) begin
-      checks++;
-      if (!$isunknown(output_value(i)))
-        fail($sformatf(
-             "%0s = %h known before reset: not started from X", output_name(i), output_value(i)));
-    end
-  endtask
+  `include "gls_common/gls_x_start_tasks.svh"
 
   task automatic reset_from_x();
     longint unsigned edges_at_reset;
